@@ -1,0 +1,428 @@
+Houting-SCL interface
+=====================
+
+Houting-SCL decodes the PDCCH candidates of one monitored slot. Software writes
+the descrambled LLRs of a CORESET to memory, stages a job of up to 48 candidates
+and up to four RNTIs through the register port, and rings a doorbell. The block
+fetches the LLRs over its AXI4 master, decodes every candidate with a CRC-aided
+list decoder and writes one 16-byte record per candidate, in the order of the
+job, to a ring in memory. A level interrupt reports the end of the job.
+
+The decoding rules that decide the content of a record are given in the
+companion document, *Houting-SCL decoder*.
+
+Ports
+-----
+
+The block has one clock and one synchronous active-low reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Protocol
+     - Use
+   * - ``i_clk``
+     - in
+     - clock
+     - 575 MHz target
+   * - ``i_rst_n``
+     - in
+     - synchronous, active low
+     - resets the whole block
+   * - ``i_axil_*``, ``o_axil_*``
+     - slave
+     - AXI4-Lite, 12-bit address, 32-bit data
+     - registers and job staging
+   * - ``o_axi_ar*``, ``i_axi_r*``
+     - master
+     - AXI4 read, 40-bit address, 128-bit data, 4-bit ID
+     - LLR fetch
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``
+     - master
+     - AXI4 write, same widths
+     - record ring
+   * - ``o_irq``
+     - out
+     - level, active high
+     - job done or job error
+
+The master drives ID 0 on every request and ignores the ID of responses, so it
+needs responses in request order on each channel. Every request is an INCR
+burst of full 16-byte beats (``AxSIZE`` = 4, ``AxBURST`` = 1), with
+``AxCACHE`` = 0b0011, ``AxPROT`` = 0b000 and all write strobes set. A burst has 1
+to 16 beats and never crosses a 4 KB boundary. At most four read bursts are in
+flight. A valid is never lowered before its ready, its payload is held stable
+until the handshake, and no valid waits for a ready. The slave accepts
+``AxPROT`` of any value and ignores it.
+
+Reset
+-----
+
+While ``i_rst_n`` is low every valid and ready output of both bus ports is low
+and ``o_irq`` is low, so no transfer is accepted. Reset abandons every
+transaction in flight, so the memory system and the host must be reset with the
+block. Reset empties the job queue, clears the ring registers, the interrupt
+registers and the statistics, and invalidates the decoder tables and the CCE
+cache. The first cycle with ``i_rst_n`` high is an ordinary cycle, in which the
+slave can accept an AXI4-Lite address.
+
+Register map
+------------
+
+Registers are 32 bits wide and word aligned. Byte strobes apply to every
+writable register. A write with a clear strobe leaves those bytes unchanged,
+including the bytes of a staging word. The doorbell and the interrupt status
+act on the bytes written. Reserved bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48540100
+     - block identifier and version
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [2:0] jobs queued or running (0 to 4), [3] a job is running,
+       [4] the head job waits for ring room
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] ``DONE``, [1] ``ERROR``
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] enables ``DONE``, [1] enables ``ERROR``
+   * - 0x014
+     - ``DOORBELL``
+     - WO
+     - none
+     - any write queues the staged job, reads return 0
+   * - 0x020
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - [31:4] ring base bits 31:4, [3:0] read as zero
+   * - 0x024
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [7:0] ring base bits 39:32
+   * - 0x028
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - [15:0] ring size in records, 1 to 32768
+   * - 0x02C
+     - ``RING_WR``
+     - RO
+     - 0
+     - [15:0] write index, advanced as records are written
+   * - 0x030
+     - ``RING_RD``
+     - RW
+     - 0
+     - [15:0] read index, written by software
+   * - 0x034
+     - ``RING_RSV``
+     - RO
+     - 0
+     - [15:0] reserve index, advanced at job start
+   * - 0x040
+     - ``STAT_PASSES``
+     - RO
+     - 0
+     - decoding passes of the last finished job
+   * - 0x044
+     - ``STAT_RERUNS``
+     - RO
+     - 0
+     - passes rerun at list size 8
+   * - 0x048
+     - ``STAT_ABORTS``
+     - RO
+     - 0
+     - passes ended early by the CRC or the metric line
+   * - 0x04C
+     - ``STAT_DEPTH``
+     - RO
+     - 0
+     - information bits decoded, summed over aborted passes
+   * - 0x100 to 0x1FC
+     - ``JOB``
+     - WO
+     - none
+     - staging window, see below
+
+Any other offset is unmapped. A read of a write-only register or of the staging
+window returns zero with OKAY.
+
+Job staging
+-----------
+
+The staging window holds one job of 64 words. Word ``w`` is at offset
+0x100 + 4 ``w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+     - Required
+   * - 0
+     - ``JOB_LLR_LO``
+     - [31:0] LLR base bits 31:0, bits 3:0 must be zero
+     - yes
+   * - 1
+     - ``JOB_LLR_HI``
+     - [7:0] LLR base bits 39:32
+     - yes
+   * - 2
+     - ``JOB_SIZE``
+     - [5:0] candidate count, 1 to 48, [10:8] RNTI count, 1 to 4
+     - yes
+   * - 3
+     - ``JOB_RNTI01``
+     - [15:0] RNTI 0, [31:16] RNTI 1
+     - yes
+   * - 4
+     - ``JOB_RNTI23``
+     - [15:0] RNTI 2, [31:16] RNTI 3
+     - when the RNTI count is above 2
+   * - 5 to 14
+     - ``JOB_LINE``
+     - [15:0] slope in 1/256 per leaf, [31:16] offset; word 5 + 5 ``s`` + ``g``
+       for list size 2 (``s`` = 0) or 8 (``s`` = 1) and level index ``g``
+       (levels 1, 2, 4, 8, 16)
+     - no, 0xFFFF0000 when unwritten
+   * - 15
+     - reserved
+     - unmapped
+     -
+   * - 16 to 63
+     - ``JOB_CAND``
+     - [7:0] first CCE, [12:8] aggregation level, [22:16] payload size A
+     - candidates 0 to count - 1
+
+The job queue has four slots. Staging writes go straight into the tail slot,
+the first free slot after the queued jobs, so a queued or running job never
+sees a later staging write. The tail slot keeps a written flag for every word,
+cleared when the slot becomes the tail after a doorbell or reset. A word counts
+as written after any write to it, whatever its strobes. A line word that was
+never written is read as 0xFFFF0000, a line that never ends a pass. While all
+four slots hold jobs, there is no tail slot, and a staging write is answered
+SLVERR and changes nothing, not even a written flag.
+
+A doorbell write queues the staged job when all of the following hold, and is
+answered SLVERR with nothing queued otherwise:
+
+* a slot is free,
+* every required word has been written since the slot became the tail,
+* the candidate count is 1 to 48 and the RNTI count is 1 to 4,
+* LLR base bits 3:0 are zero,
+* the candidate count is at most ``RING_SIZE``.
+
+Candidates are checked when they are decoded, not at the doorbell. A queued job
+starts when the jobs before it have started and the ring has room for all its
+records. A running job keeps its slot until the write response of its last
+record has returned.
+
+The queue serves one AXI4-Lite write at a time, so staging writes and doorbells
+take effect in the order of their write responses. A staging write that is
+answered OKAY belongs to the job of the next successful doorbell.
+
+LLR buffer
+----------
+
+The CORESET buffer holds 108 LLRs per CCE (6 REGs of 9 QPSK resource elements)
+in CCE order. Each LLR is a 6-bit two's complement value, positive when bit 0 is
+more likely, and the LLRs are packed LSB first into 81 bytes per CCE, so LLR
+``j`` of CCE ``c`` occupies bits ``6 j`` to ``6 j + 5`` of the little-endian
+byte string that starts at ``llr_base + 81 c``. The value -32 is read as -31.
+The rate-matched sequence ``e_0`` to ``e_{E-1}`` of a candidate at level ``L``
+starting at CCE ``c0`` is the 108 ``L`` LLRs of CCEs ``c0`` to ``c0 + L - 1``
+in order.
+
+Records
+-------
+
+Each candidate of a job produces exactly one record of 16 bytes, written as one
+beat at ``ring_base + 16 (index mod RING_SIZE)``. Records appear in candidate
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - status
+     - see the table below
+   * - 3
+     - rerun
+     - the reported pass ran at list size 8 after a pass at list size 2
+   * - 4
+     - abort
+     - the reported pass ended early on the CRC or the metric line
+   * - 7:5
+     - reserved
+     - zero
+   * - 9:8
+     - RNTI index
+     - RNTI of the job that matched, zero unless found or duplicate
+   * - 15:10
+     - candidate
+     - index of the candidate in the job
+   * - 31:16
+     - metric
+     - path metric of the reported path
+   * - 127:32
+     - payload
+     - found: ``a_i`` at bit 32 + ``i``, zero above A; duplicate: bits 37:32
+       name the earlier candidate that reported the DCI; otherwise zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - not found
+     - no path passed the CRC for any RNTI of the job
+   * - 1
+     - found
+     - a path passed the full CRC for the RNTI given by the index
+   * - 2
+     - duplicate
+     - an earlier candidate of the job in job order with an overlapping CCE range
+       was reported found with the same RNTI index, A and payload
+   * - 3
+     - bus error
+     - a fetch of one of its CCEs returned SLVERR or DECERR, not decoded
+   * - 4
+     - config error
+     - A outside 12 to 96, A + 24 above 108 L, a level other than 1, 2, 4, 8 or 16,
+       or a last CCE above 255; not decoded
+
+Bus-error and config-error records carry zero in every field but status and
+candidate. A not-found record carries the metric of the pass it reports, which
+is the best path at an abort.
+
+Ring
+----
+
+The ring holds ``RING_SIZE`` records from ``ring_base``. Its three indices count
+modulo twice the ring size, so a full ring and an empty one differ:
+
+* ``RING_WR`` advances by one when a record's write response returns, with
+  either response,
+* ``RING_RSV`` advances by the candidate count when a job starts,
+* ``RING_RD`` is written by software after it has read records.
+
+The ring is empty when ``RING_WR`` equals ``RING_RD`` and holds
+(``RING_WR`` - ``RING_RD``) mod 2 ``RING_SIZE`` records. A job starts only when
+``RING_SIZE`` - ((``RING_RSV`` - ``RING_RD``) mod 2 ``RING_SIZE``) is at least its
+candidate count, so a started job never waits for ring space.
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while
+no job is queued or running. Such a write clears all three indices. A size of 0
+or above 32768 is refused with SLVERR. ``RING_RD`` can be written at any time.
+A value ``v`` is taken when ``v`` is below 2 ``RING_SIZE`` and
+(``v`` - ``RING_RD``) mod 2 ``RING_SIZE`` is at most
+(``RING_WR`` - ``RING_RD``) mod 2 ``RING_SIZE``, and is refused with SLVERR
+otherwise. A write that races a record is judged against the write index of
+the cycle in which the write is performed, so it can free only records whose
+write responses have returned.
+
+Records are written as INCR bursts of 1 to 16 beats that never cross the ring
+end or a 4 KB boundary. A job is done when the write response of its last
+record has returned.
+
+Interrupt
+---------
+
+When a job is done, ``IRQ_STATUS.DONE`` is set, and ``IRQ_STATUS.ERROR`` is set
+too when any record of the job had status bus error or config error or received
+a write response other than OKAY. ``o_irq`` is high while any bit of
+``IRQ_STATUS`` is set together with its enable. Writing one to a status bit
+clears it. When a clear and a new event on the same bit fall in the same cycle,
+the bit stays set. The statistics registers are loaded when a job is done.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - RRESP SLVERR or DECERR on a fetch
+     - every candidate whose CCEs include a byte of that beat gets a bus-error
+       record, ``ERROR`` at done
+   * - BRESP SLVERR or DECERR on a record
+     - record lost, ``RING_WR`` still advances, ``ERROR`` at done
+   * - invalid candidate
+     - config-error record, ``ERROR`` at done
+   * - doorbell refused, see job staging
+     - SLVERR, nothing queued
+   * - staging write with all four slots taken
+     - SLVERR, nothing written
+   * - ring base or size written while a job is queued or running, or a size of
+       0 or above 32768
+     - SLVERR, nothing written
+   * - ``RING_RD`` outside the span from ``RING_RD`` to ``RING_WR``
+     - SLVERR, nothing written
+   * - write to a read-only register (``ID``, ``STATUS``, ``RING_WR``,
+       ``RING_RSV``, statistics)
+     - SLVERR
+   * - read or write of an unmapped offset, including job word 15
+     - DECERR
+
+A fetch error is kept for the CCE for the rest of the job when the CCE cache is
+built in, so a later candidate on the same CCE also gets a bus-error record.
+Without the cache every candidate fetches its own CCEs and is judged by its own
+fetch.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a read and a write of the same register at the same time
+     - order free, the read returns the value before or after the write
+   * - staging writes and doorbells while the queue fills or drains
+     - taken one at a time in the order of their write responses; a write
+       answered SLVERR changed nothing
+   * - ``RING_RD`` write while records land
+     - judged against ``RING_WR`` of the cycle the write is performed
+   * - ``IRQ_STATUS`` clear in the cycle a job is done
+     - the new event wins, the bit stays set
+   * - ring base or size write in the cycle a job is queued by the doorbell
+     - cannot happen, the slave performs one write at a time
+
+Job bound
+---------
+
+A job of ``n`` candidates is done at most 1,000 + 8,000 ``n`` cycles after it
+is at the head of the queue with ring room, when no other job runs, the memory
+returns the first beat of every read within 64 cycles of its address handshake
+and every write response within 64 cycles of the last beat, and each channel's
+ready is high at least one cycle in two.
