@@ -17,7 +17,7 @@ A candidate of aggregation level ``L`` with payload ``a_0 .. a_{A-1}`` has
   and ``16 K < 9 E``, else ``ceil(log2 E)``; ``n2 = ceil(log2 8K)``;
   ``n = max(min(n1, n2, 9), 5)``,
 * rate matching by repetition when ``E >= N``, by puncturing when ``E < N`` and
-  ``16 K <= 7 E``, and by shortening otherwise.
+  ``16 K <= 7 E``, and by shortening otherwise (clause 5.4.1.2).
 
 The CRC is CRC24C over 24 ones followed by the payload. With the remainder
 ``p_0 .. p_23`` (``p_0`` the coefficient of ``x^23``), the block is
@@ -26,7 +26,7 @@ The CRC is CRC24C over 24 ones followed by the payload. With the remainder
 clause 5.3.1.1 (``c'_k = c_{Pi(k)}``, pattern for ``K_IL,max = 164``).
 
 Frozen positions are taken from the reliability sequence restricted to ``N``.
-Before selection, the pre-frozen set of clause 5.4.1.1 is removed: for
+Before selection, the pre-frozen set of clause 5.3.1.2 is removed: for
 puncturing the positions ``J(0) .. J(N-E-1)`` and the positions below
 ``ceil(3N/4 - E/2)`` when ``E >= 3N/4``, else below ``ceil(9N/16 - E/4)``; for
 shortening the positions ``J(E) .. J(N-1)``. ``J`` is the sub-block interleaver

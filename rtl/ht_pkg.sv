@@ -284,7 +284,7 @@ package ht_pkg;
     return n;
   endfunction
 
-  // rate-matching mode, TS 38.212 clause 5.4.1.1
+  // rate-matching mode, TS 38.212 clause 5.4.1.2
   function automatic rm_mode_e rm_mode(input logic [K_W-1:0] k, input logic [E_W-1:0] e,
                                        input logic [N_LOG_W-1:0] n_log);
     logic [15:0] n;
