@@ -1,0 +1,656 @@
+module tb_ref;
+
+  import ht_pkg::*;
+  import ht_tables_pkg::*;
+  import ht_ref_pkg::*;
+
+  // verilator lint_off UNUSEDSIGNAL
+
+  typedef struct {
+    int first;
+    int level;
+    int a;
+    logic [15:0] rnti;
+    logic [A_MAX-1:0] payload;
+    string bits;
+  } tx_t;
+
+  typedef struct {
+    ref_job_t job;
+    real sigma;
+    real scale;
+    int noise_seed;
+    tx_t tx[$];
+  } vec_job_t;
+
+  int failures = 0;
+  string first_failure = "";
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      if (failures == 0) first_failure = what;
+      failures++;
+      $display("check failed: %s", what);
+    end
+  endfunction
+
+  function automatic ref_job_t empty_job();
+    ref_job_t job;
+    job.cand_count = 0;
+    job.rnti_count = 1;
+    for (int r = 0; r < 4; r++) job.rnti[r] = '0;
+    for (int c = 0; c < CAND_MAX; c++) job.cand[c] = '0;
+    for (int s = 0; s < 2; s++) for (int g = 0; g < 5; g++) job.line[s][g] = LINE_DEFAULT;
+    return job;
+  endfunction
+
+  function automatic cand_word_t make_cand(int first, int level, int a);
+    cand_word_t c;
+    c = '0;
+    c.first_cce = CCE_W'(first);
+    c.level = LEVEL_W'(level);
+    c.a = A_W'(a);
+    return c;
+  endfunction
+
+  function automatic logic [5:0] quantize(real value);
+    int q;
+    q = int'(value);
+    if (q > LLR_IN_MAX) q = LLR_IN_MAX;
+    if (q < -LLR_IN_MAX - 1) q = -LLR_IN_MAX - 1;
+    return 6'(q);
+  endfunction
+
+  // standard normal by Box-Muller on the simulator's own generator, so it differs from numpy
+  function automatic real normal();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.141592653589793 * u2);
+  endfunction
+
+  // f, g, penalties and metric saturation
+  task automatic test_primitives();
+    check(ref_f(-8'sd5, 8'sd3) == -8'sd3, "f of mixed signs");
+    check(ref_f(-8'sd5, -8'sd3) == 8'sd3, "f of two negatives");
+    check(ref_f(8'sd0, -8'sd4) == 8'sd0, "f with a zero");
+    check(ref_g(8'sd100, 8'sd100, 1'b0) == 8'sd127, "g positive saturation");
+    check(ref_g(8'sd100, -8'sd100, 1'b1) == -8'sd127, "g negative saturation");
+    check(ref_g(8'sd20, 8'sd5, 1'b1) == -8'sd15, "g with partial sum 1");
+    check(ref_g(-8'sd20, 8'sd5, 1'b0) == -8'sd15, "g with partial sum 0");
+    check(ref_penalty(1'b0, -8'sd9) == 16'd9, "penalty of 0 on a negative llr");
+    check(ref_penalty(1'b1, -8'sd9) == 16'd0, "penalty of 1 on a negative llr");
+    check(ref_penalty(1'b1, 8'sd9) == 16'd9, "penalty of 1 on a positive llr");
+    check(ref_penalty(1'b0, 8'sd0) == 16'd0 && ref_penalty(1'b1, 8'sd0) == 16'd0,
+          "penalty on a zero llr");
+    check(ref_pm_add(16'd65530, 16'd127) == 16'hFFFF, "metric saturation");
+  endtask
+
+  task automatic run_select(string name, bit list8, logic [15:0] pm[8], bit live[8],
+                            logic [15:0] pen0[8], logic [15:0] pen1[8], int exp_parent[8],
+                            bit exp_u[8], logic [15:0] exp_pm[8], int exp_count);
+    int parent[8];
+    bit u[8];
+    logic [15:0] new_pm[8];
+    bit new_live[8];
+    ref_select(list8, pm, live, pen0, pen1, parent, u, new_pm, new_live);
+    for (int r = 0; r < 8; r++) begin
+      check(new_live[r] == (r < exp_count), $sformatf("%s: lane %0d live", name, r));
+      if (r < exp_count) begin
+        check(parent[r] == exp_parent[r] && u[r] == exp_u[r] && new_pm[r] == exp_pm[r], $sformatf(
+              "%s: lane %0d got parent %0d u %0d metric %0d", name, r, parent[r], u[r], new_pm[r]));
+      end
+    end
+  endtask
+
+  task automatic test_select();
+    logic [15:0] pm[8];
+    bit live[8];
+    logic [15:0] pen0[8];
+    logic [15:0] pen1[8];
+
+    // all-equal metrics, ties go to the lower child index
+    pm   = '{default: 16'd0};
+    live = '{1, 1, 1, 1, 0, 0, 0, 0};
+    pen0 = '{default: 16'd0};
+    pen1 = '{default: 16'd0};
+    run_select("all equal", 1'b1, pm, live, pen0, pen1, '{0, 0, 1, 1, 2, 2, 3, 3},
+               '{0, 1, 0, 1, 0, 1, 0, 1}, '{default: 16'd0}, 8);
+
+    // paths 10 and 12, a frozen leaf adds 20 to the first, then a fork with |llr| 5
+    pm = '{default: 16'd0};
+    live = '{1, 1, 0, 0, 0, 0, 0, 0};
+    pm[0] = ref_pm_add(16'd10, ref_penalty(1'b0, -8'sd20));
+    pm[1] = ref_pm_add(16'd12, ref_penalty(1'b0, 8'sd3));
+    check(pm[0] == 16'd30 && pm[1] == 16'd12, "frozen leaf penalties");
+    pen0 = '{default: 16'd0};
+    pen1 = '{default: 16'd0};
+    for (int p = 0; p < 2; p++) begin
+      pen0[p] = ref_penalty(1'b0, 8'sd5);
+      pen1[p] = ref_penalty(1'b1, 8'sd5);
+    end
+    run_select("unsorted parents at list 2", 1'b0, pm, live, pen0, pen1, '{1, 1, 0, 0, 0, 0, 0, 0},
+               '{0, 1, 0, 0, 0, 0, 0, 0}, '{12, 17, 0, 0, 0, 0, 0, 0}, 2);
+    run_select("unsorted parents at list 8", 1'b1, pm, live, pen0, pen1, '{1, 1, 0, 0, 0, 0, 0, 0},
+               '{0, 1, 0, 1, 0, 0, 0, 0}, '{12, 17, 30, 35, 0, 0, 0, 0}, 4);
+
+    // equal metrics from different parents
+    pm   = '{default: 16'd0};
+    live = '{1, 1, 0, 0, 0, 0, 0, 0};
+    pen0 = '{3, 0, 0, 0, 0, 0, 0, 0};
+    pen1 = '{0, 3, 0, 0, 0, 0, 0, 0};
+    run_select("tie across parents", 1'b0, pm, live, pen0, pen1, '{0, 1, 0, 0, 0, 0, 0, 0},
+               '{1, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, 2);
+
+    // first fork of a pass
+    live = '{1, 0, 0, 0, 0, 0, 0, 0};
+    pen0 = '{0, 0, 0, 0, 0, 0, 0, 0};
+    pen1 = '{6, 0, 0, 0, 0, 0, 0, 0};
+    run_select("single path", 1'b1, pm, live, pen0, pen1, '{0, 0, 0, 0, 0, 0, 0, 0},
+               '{0, 1, 0, 0, 0, 0, 0, 0}, '{0, 6, 0, 0, 0, 0, 0, 0}, 2);
+
+    // killed lanes in the middle of the list
+    pm   = '{7, 99, 4, 99, 0, 0, 0, 0};
+    live = '{1, 0, 1, 0, 0, 0, 0, 0};
+    pen0 = '{0, 0, 2, 0, 0, 0, 0, 0};
+    pen1 = '{6, 0, 0, 0, 0, 0, 0, 0};
+    run_select("refill after kill", 1'b1, pm, live, pen0, pen1, '{2, 2, 0, 0, 0, 0, 0, 0},
+               '{1, 0, 0, 1, 0, 0, 0, 0}, '{4, 6, 7, 13, 0, 0, 0, 0}, 4);
+
+    // saturated metrics tie by index
+    pm   = '{16'd65530, 16'd65535, 0, 0, 0, 0, 0, 0};
+    live = '{1, 1, 0, 0, 0, 0, 0, 0};
+    pen0 = '{0, 0, 0, 0, 0, 0, 0, 0};
+    pen1 = '{127, 127, 0, 0, 0, 0, 0, 0};
+    run_select("saturated metrics", 1'b1, pm, live, pen0, pen1, '{0, 0, 1, 1, 0, 0, 0, 0},
+               '{0, 1, 0, 1, 0, 0, 0, 0}, '{65530, 65535, 65535, 65535, 0, 0, 0, 0}, 4);
+
+    // full list, best 8 of 16
+    pm   = '{0, 1, 2, 3, 4, 5, 6, 7};
+    live = '{default: 1'b1};
+    pen0 = '{default: 16'd0};
+    pen1 = '{default: 16'd1};
+    run_select("best 8 of 16", 1'b1, pm, live, pen0, pen1, '{0, 0, 1, 1, 2, 2, 3, 3},
+               '{0, 1, 0, 1, 0, 1, 0, 1}, '{0, 1, 1, 2, 2, 3, 3, 4}, 8);
+    pen1 = '{default: 16'd10};
+    run_select("best 8 of 16, all zero decisions", 1'b1, pm, live, pen0, pen1,
+               '{0, 1, 2, 3, 4, 5, 6, 7}, '{default: 1'b0}, '{0, 1, 2, 3, 4, 5, 6, 7}, 8);
+  endtask
+
+  // code parameters against the package functions, table sanity for every valid (A, level)
+  task automatic test_tables();
+    int levels[5] = '{1, 2, 4, 8, 16};
+    int cases = 0;
+    for (int m = 0; m < K_MAX; m++)
+      check(ref_crc_row(m) == CRC_ROWS[m], $sformatf("crc row %0d", m));
+    for (int a = A_MIN; a <= A_MAX; a++)
+      check(ref_crc_init(a) == CRC_INITS[a], $sformatf("crc init %0d", a));
+    for (int g = 0; g < 5; g++) begin
+      for (int a = A_MIN; a <= A_MAX; a++) begin
+        code_t code;
+        bit frozen[NMAX];
+        int role[K_MAX];
+        node_class_e cls[2*NMAX];
+        int size;
+        int info;
+        bit seen[K_MAX];
+        if (a + CRC_W > CCE_LLRS * levels[g]) continue;
+        cases++;
+        code = ref_code(a, levels[g]);
+        size = 1 << code.n_log;
+        check(code.k == K_W'(a + CRC_W) && code.e == E_W'(CCE_LLRS * levels[g]), $sformatf(
+              "K and E for A %0d level %0d", a, levels[g]));
+        check(code.n_log == mother_n_log(code.k, code.e), $sformatf(
+              "N for A %0d level %0d: model %0d, package %0d",
+              a,
+              levels[g],
+              code.n_log,
+              mother_n_log(
+                  code.k, code.e
+              )
+              ));
+        check(code.mode == rm_mode(code.k, code.e, code.n_log), $sformatf(
+              "mode for A %0d level %0d", a, levels[g]));
+        ref_tables(code, frozen, role, cls);
+        info = 0;
+        for (int i = 0; i < NMAX; i++) begin
+          if (!frozen[i]) info++;
+          if (i >= size) check(frozen[i], $sformatf("leaf %0d above N unfrozen", i));
+        end
+        check(info == int'(code.k), $sformatf("info leaves for A %0d level %0d", a, levels[g]));
+        for (int k = 0; k < K_MAX; k++) seen[k] = 1'b0;
+        for (int k = 0; k < int'(code.k); k++) begin
+          if (role[k] >= 0 && role[k] < int'(code.k)) seen[role[k]] = 1'b1;
+        end
+        for (int k = 0; k < int'(code.k); k++)
+        check(seen[k], $sformatf("interleaver for K %0d", code.k));
+        for (int i = 0; i < size; i++) begin
+          check(cls[size+i] == (frozen[i] ? NODE_RATE0 : NODE_RATE1), "leaf class");
+        end
+      end
+    end
+    $display("tables checked for %0d (A, level) pairs", cases);
+  endtask
+
+  task automatic test_valid();
+    check(ref_cand_valid(make_cand(0, 1, 12)), "valid A 12 level 1");
+    check(!ref_cand_valid(make_cand(0, 1, 11)), "A 11 refused");
+    check(!ref_cand_valid(make_cand(0, 8, 97)), "A 97 refused");
+    check(!ref_cand_valid(make_cand(0, 3, 40)), "level 3 refused");
+    check(!ref_cand_valid(make_cand(0, 0, 40)), "level 0 refused");
+    check(ref_cand_valid(make_cand(0, 1, 84)), "K 108 at level 1");
+    check(!ref_cand_valid(make_cand(0, 1, 85)), "K 109 at level 1 refused");
+    check(ref_cand_valid(make_cand(255, 1, 40)), "last CCE 255");
+    check(!ref_cand_valid(make_cand(255, 2, 40)), "last CCE 256 refused");
+    check(ref_cand_valid(make_cand(240, 16, 96)), "level 16 at CCE 240");
+    check(!ref_cand_valid(make_cand(248, 16, 96)), "level 16 at CCE 248 refused");
+  endtask
+
+  task automatic test_recover();
+    code_t code;
+    logic [5:0] e_llr[$];
+    logic signed [7:0] d[NMAX];
+    int expect_y[32];
+
+    // repeated -32 is read as -31 and saturates
+    code = '0;
+    code.n_log = 5;
+    code.e = 200;
+    code.mode = RM_REPEAT;
+    e_llr.delete();
+    for (int k = 0; k < 200; k++) e_llr.push_back(6'b100000);
+    ref_recover(code, e_llr, d);
+    for (int i = 0; i < NMAX; i++)
+      check(d[i] == ((i < 32) ? -8'sd127 : 8'sd0), "repetition saturation");
+
+    // two copies combined on the first eight positions
+    code.e = 40;
+    e_llr.delete();
+    for (int k = 0; k < 40; k++) e_llr.push_back(6'(k % 5 - 2));
+    for (int n = 0; n < 32; n++) expect_y[n] = n % 5 - 2 + ((n < 8) ? (n + 32) % 5 - 2 : 0);
+    ref_recover(code, e_llr, d);
+    for (int n = 0; n < 32; n++)
+      check(d[int'(SUBBLOCK_PATTERN[n])] == 8'(expect_y[n]), "repetition combining");
+
+    // puncturing leaves the first N - E positions at zero
+    code.e = 20;
+    code.mode = RM_PUNCTURE;
+    e_llr.delete();
+    for (int k = 0; k < 20; k++) e_llr.push_back(6'(k - 10));
+    ref_recover(code, e_llr, d);
+    for (int n = 0; n < 32; n++) begin
+      check(d[int'(SUBBLOCK_PATTERN[n])] == 8'((n < 12) ? 0 : n - 12 - 10), "puncturing fill");
+    end
+
+    // shortening sets the last N - E positions to +127
+    code.mode = RM_SHORTEN;
+    ref_recover(code, e_llr, d);
+    for (int n = 0; n < 32; n++) begin
+      check(d[int'(SUBBLOCK_PATTERN[n])] == 8'((n < 20) ? n - 10 : 127), "shortening fill");
+    end
+  endtask
+
+  task automatic test_duplicates();
+    ref_job_t job;
+    record_t  rec [$];
+    record_t  r;
+    job = empty_job();
+    job.cand_count = 6;
+    job.cand[0] = make_cand(0, 1, 20);
+    job.cand[1] = make_cand(0, 2, 20);
+    job.cand[2] = make_cand(1, 1, 20);
+    job.cand[3] = make_cand(1, 1, 20);
+    job.cand[4] = make_cand(1, 1, 21);
+    job.cand[5] = make_cand(1, 1, 20);
+    rec.delete();
+    for (int c = 0; c < 6; c++) begin
+      r = '0;
+      r.status = ST_FOUND;
+      r.cand = CAND_W'(c);
+      r.payload = 96'h5A5;
+      rec.push_back(r);
+    end
+    rec[5].rnti_idx = 2'd1;
+    ref_mark_duplicates(job, rec);
+    check(rec[0].status == ST_FOUND, "first record stays found");
+    check(rec[1].status == ST_DUPLICATE && rec[1].payload == 96'd0, "overlap makes a duplicate");
+    check(rec[2].status == ST_FOUND, "a duplicate is not compared against later records");
+    check(rec[3].status == ST_DUPLICATE && rec[3].payload == 96'd2, "duplicate names the earliest");
+    check(rec[4].status == ST_FOUND, "another A is no duplicate");
+    check(rec[5].status == ST_FOUND, "another RNTI is no duplicate");
+  endtask
+
+  function automatic bit read_vectors(string path, ref vec_job_t jobs[$]);
+    int fd;
+    string line;
+    string word;
+    vec_job_t current;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    forever begin
+      if ($fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "job") begin
+        logic [39:0] base;
+        int count;
+        logic [15:0] rnti[4];
+        current.job = empty_job();
+        current.sigma = 0.0;
+        current.scale = 1.0;
+        current.noise_seed = 0;
+        current.tx.delete();
+        void'($sscanf(
+            line, "job %h %d %h %h %h %h", base, count, rnti[0], rnti[1], rnti[2], rnti[3]
+        ));
+        current.job.rnti_count = count;
+        current.job.rnti = rnti;
+      end else if (word == "noise") begin
+        void'($sscanf(line, "noise %f %f %d", current.sigma, current.scale, current.noise_seed));
+      end else if (word == "cand") begin
+        int first;
+        int level;
+        int a;
+        void'($sscanf(line, "cand %d %d %d", first, level, a));
+        current.job.cand[current.job.cand_count] = make_cand(first, level, a);
+        current.job.cand_count++;
+      end else if (word == "tx") begin
+        tx_t tx;
+        int  e;
+        void'($sscanf(
+            line,
+            "tx %d %d %d %h %h %d %s",
+            tx.first,
+            tx.level,
+            tx.a,
+            tx.rnti,
+            tx.payload,
+            e,
+            tx.bits
+        ));
+        current.tx.push_back(tx);
+      end else if (word == "end") begin
+        jobs.push_back(current);
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // coreset llrs of a vector job, noise only on cces without a tx
+  function automatic void plant(vec_job_t vj, ref logic [5:0] llr[$]);
+    int last = 0;
+    real y[$];
+    for (int c = 0; c < vj.job.cand_count; c++) begin
+      int end_cce = int'(vj.job.cand[c].first_cce) + int'(vj.job.cand[c].level);
+      if (end_cce > last) last = end_cce;
+    end
+    foreach (vj.tx[t]) begin
+      if (vj.tx[t].first + vj.tx[t].level > last) last = vj.tx[t].first + vj.tx[t].level;
+    end
+    y.delete();
+    for (int i = 0; i < last * CCE_LLRS; i++) y.push_back(0.0);
+    foreach (vj.tx[t]) begin
+      for (int k = 0; k < vj.tx[t].bits.len(); k++) begin
+        y[vj.tx[t].first*CCE_LLRS+k] = (vj.tx[t].bits[k] == "1") ? -1.0 : 1.0;
+      end
+    end
+    if (vj.sigma != 0.0) void'($urandom(vj.noise_seed));
+    llr.delete();
+    for (int i = 0; i < y.size(); i++) begin
+      real value = y[i];
+      if (vj.sigma != 0.0) value += vj.sigma * normal();
+      llr.push_back(quantize(vj.scale * value));
+    end
+  endfunction
+
+  function automatic int rnti_index(ref_job_t job, logic [15:0] rnti);
+    for (int r = 0; r < job.rnti_count; r++) if (job.rnti[r] == rnti) return r;
+    return -1;
+  endfunction
+
+  task automatic check_job(string name, vec_job_t vj, record_t rec[$], job_stats_t stats,
+                           ref int found);
+    int decoded = 0;
+    int not_found = 0;
+    check(rec.size() == vj.job.cand_count, $sformatf("%s: record count", name));
+    foreach (rec[c]) begin
+      check(rec[c].cand == CAND_W'(c), $sformatf("%s: record %0d candidate field", name, c));
+      if (!(rec[c].status inside {ST_CONFIG_ERROR, ST_BUS_ERROR})) decoded++;
+      if (rec[c].status == ST_FOUND) begin
+        check(
+            int'(rec[c].rnti_idx) < vj.job.rnti_count && (rec[c].payload >> vj.job.cand[c].a) == '0 &&
+              !rec[c].aborted,
+            $sformatf("%s: found record %0d fields", name, c));
+      end
+      if (rec[c].status == ST_NOT_FOUND) begin
+        not_found++;
+        check(rec[c].aborted && rec[c].payload == '0 && rec[c].rnti_idx == '0, $sformatf(
+              "%s: not-found record %0d fields", name, c));
+      end
+    end
+    check(stats.passes == 32'(decoded), $sformatf(
+          "%s: passes %0d, expected %0d", name, stats.passes, decoded));
+    check(stats.reruns == 0, $sformatf("%s: reruns", name));
+    check(stats.aborts == 32'(not_found), $sformatf("%s: aborts", name));
+
+    // with every llr zero all metrics tie, and the lowest lane keeps a zero payload
+    if (vj.sigma == 0.0) begin
+      for (int c = 0; c < vj.job.cand_count; c++) begin
+        cand_word_t cw = vj.job.cand[c];
+        bit touched = 1'b0;
+        foreach (vj.tx[t]) begin
+          if (int'(cw.first_cce) < vj.tx[t].first + vj.tx[t].level &&
+              vj.tx[t].first < int'(cw.first_cce) + int'(cw.level))
+            touched = 1'b1;
+        end
+        if (touched || !ref_cand_valid(cw)) continue;
+        check(
+            rec[c].status inside {ST_FOUND, ST_DUPLICATE} && rec[c].metric == '0 &&
+              (rec[c].status == ST_DUPLICATE || rec[c].payload == '0),
+            $sformatf("%s: all-zero candidate %0d", name, c));
+      end
+    end
+
+    // every noiseless tx to a job RNTI is reported once, on its own candidate or an earlier one
+    foreach (vj.tx[t]) begin
+      int rnti_idx = rnti_index(vj.job, vj.tx[t].rnti);
+      int reporter = -1;
+      logic [A_MAX-1:0] payload;
+      payload = vj.tx[t].payload & ((96'd1 << vj.tx[t].a) - 96'd1);
+      if (vj.sigma != 0.0) continue;
+      if (rnti_idx < 0) begin
+        $display("%s: tx on CCE %0d has an RNTI outside the job, not checked", name,
+                 vj.tx[t].first);
+        continue;
+      end
+      for (int c = 0; c < vj.job.cand_count; c++) begin
+        cand_word_t cw = vj.job.cand[c];
+        bit own;
+        bit reported;
+        own = int'(cw.first_cce) == vj.tx[t].first && int'(cw.level) == vj.tx[t].level &&
+            int'(cw.a) == vj.tx[t].a;
+        if (!own) continue;
+        if (reporter < 0) begin
+          found++;
+          reporter = (rec[c].status == ST_DUPLICATE) ? int'(rec[c].payload[CAND_W-1:0]) : c;
+          reported = reporter <= c && rec[reporter].status == ST_FOUND &&
+              rec[reporter].payload == payload && int'(rec[reporter].rnti_idx) == rnti_idx;
+          check(reported, $sformatf(
+                "%s: tx on CCE %0d level %0d not reported (status %0d)",
+                name,
+                vj.tx[t].first,
+                vj.tx[t].level,
+                rec[c].status
+                ));
+          if (reporter == c) begin
+            check(rec[c].metric == 16'd0 && !rec[c].aborted && !rec[c].reran, $sformatf(
+                  "%s: noiseless metric of candidate %0d is %0d", name, c, rec[c].metric));
+          end
+        end else begin
+          bit same_rnti = int'(rec[c].rnti_idx) == rnti_idx;
+          check(rec[c].status == ST_DUPLICATE && rec[c].payload == A_MAX'(reporter) && same_rnti,
+                $sformatf("%s: candidate %0d should duplicate %0d", name, c, reporter));
+        end
+      end
+      if (reporter < 0) begin
+        $display("%s: tx on CCE %0d level %0d A %0d has no candidate", name, vj.tx[t].first,
+                 vj.tx[t].level, vj.tx[t].a);
+      end
+    end
+  endtask
+
+  task automatic test_vectors(string path);
+    vec_job_t jobs[$];
+    bit cce_error[256];
+    int found = 0;
+    if (!read_vectors(path, jobs)) begin
+      check(1'b0, $sformatf("cannot read %s", path));
+      return;
+    end
+    check(jobs.size() > 0, "vector file holds no job");
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+
+    foreach (jobs[j]) begin
+      logic [5:0] llr[$];
+      record_t rec[$];
+      record_t clean[$];
+      vec_job_t vj = jobs[j];
+      vec_job_t big;
+      string name = $sformatf("job %0d", j);
+      plant(vj, llr);
+      ref_decode_job(vj.job, llr, cce_error, rec);
+      foreach (rec[c]) begin
+        $display(
+            "%s cand %0d: CCE %0d level %0d A %0d status %0d rnti %0d metric %0d abort %0d payload %h",
+            name, c, vj.job.cand[c].first_cce, vj.job.cand[c].level, vj.job.cand[c].a,
+            rec[c].status, rec[c].rnti_idx, rec[c].metric, rec[c].aborted, rec[c].payload);
+      end
+      check_job(name, vj, rec, ref_last_stats(), found);
+      clean = rec;
+
+      // a fetch error on the CCE of the first tx
+      if (vj.tx.size() > 0) begin
+        int bad = vj.tx[0].first;
+        cce_error[bad] = 1'b1;
+        ref_decode_job(vj.job, llr, cce_error, rec);
+        cce_error[bad] = 1'b0;
+        foreach (rec[c]) begin
+          cand_word_t cw = vj.job.cand[c];
+          if (int'(cw.first_cce) <= bad && bad < int'(cw.first_cce) + int'(cw.level)) begin
+            check(
+                rec[c].status == ST_BUS_ERROR && rec[c].metric == '0 && rec[c].payload == '0 &&
+                  rec[c].rnti_idx == '0 && !rec[c].aborted,
+                $sformatf("%s: bus error on candidate %0d", name, c));
+          end else if (clean[c].status != ST_DUPLICATE) begin
+            check(rec[c] == clean[c], $sformatf(
+                  "%s: candidate %0d changed by an unrelated bus error", name, c));
+          end
+        end
+      end
+
+      // the job's candidates repeated up to 48, so later copies are duplicates
+      big = vj;
+      big.job.cand_count = CAND_MAX;
+      for (int c = vj.job.cand_count; c < CAND_MAX && vj.job.cand_count > 0; c++) begin
+        big.job.cand[c] = vj.job.cand[c%vj.job.cand_count];
+      end
+      ref_decode_job(big.job, llr, cce_error, rec);
+      check_job({name, " repeated"}, big, rec, ref_last_stats(), found);
+    end
+    check(found > 0, "no noiseless tx had a candidate");
+  endtask
+
+  // candidates over gaussian noise only, then a bad candidate of every kind
+  function automatic void noise_job(output ref_job_t job, output logic [5:0] llr[$],
+                                    output int k_sum);
+    int levels[5] = '{1, 2, 4, 8, 16};
+    void'($urandom(17));
+    job = empty_job();
+    job.rnti_count = 4;
+    for (int r = 0; r < 4; r++) job.rnti[r] = 16'($urandom);
+    job.cand_count = CAND_MAX;
+    k_sum = 0;
+    for (int c = 0; c < CAND_MAX - 4; c++) begin
+      int level = levels[c%5];
+      int a_top = (CCE_LLRS * level - CRC_W < A_MAX) ? CCE_LLRS * level - CRC_W : A_MAX;
+      int a = A_MIN + int'($urandom % (a_top - A_MIN + 1));
+      int first = level * int'($urandom % (32 / level));
+      job.cand[c] = make_cand(first, level, a);
+      k_sum += a + CRC_W;
+    end
+    job.cand[CAND_MAX-4] = make_cand(0, 1, 11);
+    job.cand[CAND_MAX-3] = make_cand(0, 3, 40);
+    job.cand[CAND_MAX-2] = make_cand(0, 1, 85);
+    job.cand[CAND_MAX-1] = make_cand(250, 8, 40);
+    llr.delete();
+    for (int i = 0; i < 32 * CCE_LLRS; i++) llr.push_back(quantize(8.0 * normal()));
+  endfunction
+
+  task automatic test_noise(bit expect_no_detection);
+    ref_job_t job;
+    logic [5:0] llr[$];
+    bit cce_error[256];
+    record_t rec[$];
+    job_stats_t stats;
+    int k_sum;
+    int found = 0;
+    noise_job(job, llr, k_sum);
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+    ref_decode_job(job, llr, cce_error, rec);
+    stats = ref_last_stats();
+    check(rec.size() == CAND_MAX, "noise job record count");
+    for (int c = 0; c < CAND_MAX - 4; c++) begin
+      if (rec[c].status == ST_FOUND) begin
+        found++;
+        check(
+            !rec[c].aborted && int'(rec[c].rnti_idx) < job.rnti_count &&
+              (rec[c].payload >> job.cand[c].a) == '0,
+            $sformatf("noise candidate %0d found record fields", c));
+      end else begin
+        check(
+            rec[c].status == ST_NOT_FOUND && rec[c].aborted && rec[c].payload == '0 && rec[c].rnti_idx == '0,
+            $sformatf("noise candidate %0d record fields", c));
+      end
+    end
+    for (int c = CAND_MAX - 4; c < CAND_MAX; c++) begin
+      record_t expect_rec;
+      expect_rec = '0;
+      expect_rec.status = ST_CONFIG_ERROR;
+      expect_rec.cand = CAND_W'(c);
+      check(rec[c] == expect_rec, $sformatf("config error record %0d", c));
+    end
+    check(
+        stats.passes == CAND_MAX - 4 && stats.aborts == 32'(CAND_MAX - 4 - found) && stats.reruns == 0,
+        "noise job pass counts");
+    check(stats.depth < 32'(k_sum) && (stats.aborts == 0) == (stats.depth == 0), "noise job depth");
+    $display("noise job: %0d of %0d candidates found, %0d aborted passes, depth %0d", found,
+             CAND_MAX - 4, stats.aborts, stats.depth);
+    if (expect_no_detection) check(found == 0, $sformatf("%0d noise candidates found", found));
+  endtask
+
+  initial begin
+    string test;
+    string path;
+    if (!$value$plusargs("TEST=%s", test)) test = "ref_selftest";
+    if (!$value$plusargs("VEC=%s", path)) path = "build/ref/smoke.vec";
+    if (test == "ref_selftest") begin
+      test_primitives();
+      test_select();
+      test_valid();
+      test_recover();
+      test_tables();
+      test_duplicates();
+      test_vectors(path);
+      test_noise(1'b0);
+    end else if (test == "ref_noise") begin
+      test_noise(1'b1);
+    end else begin
+      check(1'b0, "unknown test");
+    end
+    if (failures == 0) $display("TEST %s PASS", test);
+    else $display("TEST %s FAIL: %0d checks, first: %s", test, failures, first_failure);
+    $finish;
+  end
+
+endmodule
