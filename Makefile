@@ -1,0 +1,110 @@
+SHELL := /bin/bash
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+
+RTL_F := rtl/ht.f
+RTL := $(shell cat $(RTL_F))
+REF := dv/ref/ht_ref_pkg.sv
+TB_F := dv/tb/tb.f
+TB := $(shell cat $(TB_F) 2>/dev/null)
+CASES := $(wildcard dv/tests/cases/*.case)
+VECTORS := $(patsubst dv/tests/cases/%.case,$(BUILD)/vectors/%.vec,$(CASES))
+TABLES := $(BUILD)/vectors/tables.txt
+
+# builds: default (cache and adaptive list) and base (neither)
+BUILDS := default base
+PARAMS_default := -GCACHE_EN=1 -GADAPTIVE_EN=1
+PARAMS_base := -GCACHE_EN=0 -GADAPTIVE_EN=0
+
+VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+	-O2 --build-jobs $(JOBS) -CFLAGS -O1
+UNITS := frozen pmsort sclcore ccecache
+
+.PHONY: all lint elab test vectors pytest sim unit mutants synth crosscheck clean
+
+all: lint elab test
+
+$(BUILD)/vectors/%.vec: dv/tests/cases/%.case dv/vectors/gen_vectors.py dv/vectors/ht_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/vectors/gen_vectors.py $< $@
+
+$(TABLES): dv/vectors/dump_tables.py dv/vectors/ht_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/vectors/dump_tables.py $@
+
+vectors: $(VECTORS) $(TABLES)
+
+# lint: verilator and slang on each shipped build
+lint:
+	@for b in $(BUILDS); do \
+	  p=$$( [ $$b = default ] && echo "$(PARAMS_default)" || echo "$(PARAMS_base)" ); \
+	  echo "verilator lint, $$b build"; \
+	  $(VERILATOR) --lint-only -Wall $$p -f $(RTL_F) --top-module ht_top || exit 1; \
+	  echo "slang, $$b build"; \
+	  slang -q --top ht_top $$p -f $(RTL_F) || exit 1; \
+	done
+
+# elab: yosys reads the whole design and finds no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  p=$$( [ $$b = default ] && echo "-G CACHE_EN=1 -G ADAPTIVE_EN=1" || echo "-G CACHE_EN=0 -G ADAPTIVE_EN=0" ); \
+	  echo "yosys elaboration, $$b build"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS --top ht_top $$p $(RTL) syn/stubs.sv; \
+	    hierarchy -check -top ht_top; proc; flatten; opt_clean; check -assert -nolatches; \
+	    setundef -undriven -anyseq; select -assert-none t:\$$anyseq" \
+	    || { echo "elab failed, see $(BUILD)/elab/$$b.log"; exit 1; }; \
+	done
+
+pytest:
+	$(PYTHON) -m pytest -q dv/vectors
+
+# top-level simulation builds
+$(BUILD)/sim_%/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(PARAMS_$*) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) \
+	  --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+# unit testbenches
+$(BUILD)/unit_%/Vtb: dv/unit/tb_%.sv dv/unit/tb_%.f $(RTL) $(REF)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f $(RTL_F) $(REF) -f dv/unit/tb_$*.f \
+	  --top-module tb_$* -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(BUILD)/tests.txt: dv/tests/testlist.txt
+	@mkdir -p $(@D)
+	@{ for u in $(UNITS); do \
+	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
+	   done; \
+	   for b in $(BUILDS); do \
+	     grep -v '^\s*#' dv/tests/testlist.txt | grep -v '^\s*$$' | while read name args; do \
+	       echo "$$b.$$name $(BUILD)/sim_$$b/Vht_tb +TEST=$$name $$args +verilator+rand+reset+2 +verilator+seed+7"; \
+	     done; \
+	   done; } > $@
+
+sim: vectors $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(BUILD)/tests.txt
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/tests.txt --logs $(BUILD)/logs --jobs $(JOBS)
+
+test: pytest sim
+
+# deliberate test bugs, each applied to a copy of rtl/ and run against its catching test
+mutants: vectors
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# outside CI
+synth:
+	$(MAKE) -C syn synth
+
+SIONNA_VENV := $(BUILD)/vectors/venv
+
+$(SIONNA_VENV)/bin/python:
+	$(PYTHON) -m venv $(SIONNA_VENV)
+	$(SIONNA_VENV)/bin/pip install -q sionna-no-rt==2.2.0 -r dv/vectors/requirements.txt
+
+crosscheck: $(SIONNA_VENV)/bin/python
+	SIONNA_PYTHON=$(abspath $(SIONNA_VENV)/bin/python) $(PYTHON) dv/vectors/compare_sionna.py
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Applies each deliberate test bug of the table to a copy of rtl/ and runs its catching test."""
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)", re.M)
+ROOT = Path(__file__).resolve().parents[2]
+VFLAGS = ("--binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique "
+          "-O2 --build-jobs 2 -CFLAGS -O1")
+PARAMS = {"default": "-GCACHE_EN=1 -GADAPTIVE_EN=1", "base": "-GCACHE_EN=0 -GADAPTIVE_EN=0"}
+
+
+def test_args(test):
+    """plusargs of a top-level test from the test list"""
+    name = test.split(".", 1)[1]
+    for line in (ROOT / "dv/tests/testlist.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == name:
+            return " ".join(fields[1:])
+    raise KeyError(test)
+
+
+def run(row, build):
+    work = build / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if lines[number - 1].strip() != row["old"]:
+        return row["id"], "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    files = " ".join(str(work / f) for f in (ROOT / "rtl/ht.f").read_text().split())
+    ref = ROOT / "dv/ref/ht_ref_pkg.sv"
+    test = row["test"]
+    if test.startswith("unit."):
+        unit = test.split(".", 1)[1]
+        top = f"tb_{unit}"
+        extra = f"-f {ROOT}/dv/unit/tb_{unit}.f"
+        params = ""
+        args = f"+TABLES={ROOT}/build/vectors/tables.txt"
+    else:
+        top = "ht_tb"
+        extra = f"-f {ROOT}/dv/tb/tb.f"
+        params = PARAMS[test.split(".", 1)[0]]
+        args = test_args(test).replace("build/", f"{ROOT}/build/")
+    build_cmd = (f"cd {ROOT} && verilator {VFLAGS} {params} -Mdir {work}/obj {files} {ref} {extra} "
+                 f"--top-module {top} -o Vsim")
+    proc = subprocess.run(build_cmd, shell=True, capture_output=True, text=True)
+    (work / "build.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode != 0:
+        return row["id"], "does not build"
+    sim = f"cd {ROOT} && {work}/obj/Vsim +TEST={test.split('.', 1)[1]} {args} +verilator+rand+reset+2 +verilator+seed+7"
+    try:
+        proc = subprocess.run(sim, shell=True, capture_output=True, text=True, timeout=1200)
+        out = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        return row["id"], "wall-clock limit, no kill"
+    (work / "sim.log").write_text(out)
+    found = RESULT.findall(out)
+    if proc.returncode == 0 and found and all(r == "PASS" for _, r in found):
+        return row["id"], "survived"
+    return row["id"], "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    with open(args.table, newline="") as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    active = [r for r in rows if r["ci"] == "yes"]
+    waived = {r["id"]: r.get("waiver", "") for r in rows if r.get("waiver")}
+    print(f"{len(rows)} mutants in the table, {len(active)} in this run (deliberate test bugs)")
+    if not active:
+        print("no mutant rows are enabled")
+        return 1
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        results = list(pool.map(lambda r: run(r, build), active))
+    killed = survived = 0
+    for mutant, outcome in results:
+        note = f" (waived: {waived[mutant]})" if mutant in waived and outcome != "killed" else ""
+        print(f"{mutant} {outcome}{note}")
+        if outcome == "killed":
+            killed += 1
+        elif mutant not in waived:
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} not killed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

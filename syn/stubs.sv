@@ -1,0 +1,29 @@
+(* blackbox *)
+module OPENROAD_CLKGATE (
+    input  CK,
+    input  E,
+    output GCK
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_256x32 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 7:0] addr_in,
+    input  [31:0] wd_in,
+    output [31:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram_256x128 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [127:0] wd_in,
+    output [127:0] rd_out
+);
+endmodule
