@@ -41,7 +41,7 @@ lint:
 	@for b in $(BUILDS); do \
 	  p=$$( [ $$b = default ] && echo "$(PARAMS_default)" || echo "$(PARAMS_base)" ); \
 	  echo "verilator lint, $$b build"; \
-	  $(VERILATOR) --lint-only -Wall $$p -f $(RTL_F) --top-module ht_top || exit 1; \
+	  $(VERILATOR) --lint-only -Wall $$p rtl/ht.vlt -f $(RTL_F) --top-module ht_top || exit 1; \
 	  echo "slang, $$b build"; \
 	  slang -q --top ht_top $$p -f $(RTL_F) || exit 1; \
 	done

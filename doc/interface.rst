@@ -71,10 +71,12 @@ slave can accept an AXI4-Lite address.
 Register map
 ------------
 
-Registers are 32 bits wide and word aligned. Byte strobes apply to every
-writable register. A write with a clear strobe leaves those bytes unchanged,
-including the bytes of a staging word. The doorbell and the interrupt status
-act on the bytes written. Reserved bits read as zero and ignore writes.
+Registers are 32 bits wide and word aligned, and address bits 1:0 of both
+AXI4-Lite address channels are ignored. Byte strobes apply to every writable
+register. A write with a clear strobe leaves those bytes unchanged, including
+the bytes of a staging word. The interrupt status acts on the bytes written. A
+doorbell write with every strobe clear writes no byte, queues nothing and is
+answered OKAY. Reserved bits read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +96,8 @@ act on the bytes written. Reserved bits read as zero and ignore writes.
      - RO
      - 0
      - [2:0] jobs queued or running (0 to 4), [3] a job is running,
-       [4] the head job waits for ring room
+       [4] the oldest job that has not started waits for ring room, updated
+       within 8 cycles
    * - 0x00C
      - ``IRQ_STATUS``
      - RW1C
@@ -221,7 +224,9 @@ The job queue has four slots. Staging writes go straight into the tail slot,
 the first free slot after the queued jobs, so a queued or running job never
 sees a later staging write. The tail slot keeps a written flag for every word,
 cleared when the slot becomes the tail after a doorbell or reset. A word counts
-as written after any write to it, whatever its strobes. A line word that was
+as written after any write to it, whatever its strobes. A write to a word that
+was not written since the slot became the tail starts from zero, or from
+0xFFFF0000 for a line word, so bytes with a clear strobe keep that value. A line word that was
 never written is read as 0xFFFF0000, a line that never ends a pass. While all
 four slots hold jobs, there is no tail slot, and a staging write is answered
 SLVERR and changes nothing, not even a written flag.

@@ -1,0 +1,395 @@
+module ht_bus_rdm
+  import ht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // fetch requests
+    input  logic                     i_fetch_valid,
+    output logic                     o_fetch_ready,
+    input  logic [   AXI_ADDR_W-1:0] i_fetch_base,
+    input  logic [        CCE_W-1:0] i_fetch_cce,
+    input  logic [FETCH_COUNT_W-1:0] i_fetch_count,
+
+    // realigned chunks
+    output logic                   o_chunk_valid,
+    input  logic                   i_chunk_ready,
+    output logic [    CHUNK_W-1:0] o_chunk_data,
+    output logic [      CCE_W-1:0] o_chunk_cce,
+    output logic [CHUNK_IDX_W-1:0] o_chunk_idx,
+    output logic                   o_chunk_error,
+
+    // axi4 master, read
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [           3:0] o_axi_arcache,
+    output logic [           2:0] o_axi_arprot,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    // bit 1 marks slverr and decerr, bit 0 only tells them apart
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [           1:0] i_axi_rresp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  i_axi_rlast,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready
+);
+
+  localparam int DESCS = 8;
+  localparam int DESC_IDX_W = $clog2(DESCS);
+  localparam int DESC_PTR_W = DESC_IDX_W + 1;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - OFFSET_W;
+  localparam int PAGE_W = AXI_ADDR_W - 12;
+  localparam int PAGE_BEATS_W = 12 - OFFSET_W;
+  localparam int PROD_W = 15;
+  localparam int LEN_W = 11;
+  localparam int LOW_W = 16;
+  localparam int HIGH_W = AXI_ADDR_W - LOW_W;
+  localparam int NBEATS_W = 7;
+  localparam int BEATS_W = $clog2(BURST_MAX) + 1;
+  localparam int READS_W = $clog2(READS_MAX) + 1;
+  localparam int WIN_POS_W = 6;
+  localparam int CHUNK_BYTES = CHUNK_W / 8;
+  localparam int LAST_CHUNK_BYTES = LAST_CHUNK_LLRS * LLR_IN_W / 8;
+  localparam logic [BEATS_W-1:0] BEATS_MAX = BEATS_W'(BURST_MAX);
+  localparam logic [CHUNK_IDX_W-1:0] LAST_CHUNK = CHUNK_IDX_W'(CCE_CHUNKS - 1);
+  localparam logic [WIN_POS_W-1:0] BEAT_STEP = WIN_POS_W'(BEAT_BYTES);
+  localparam logic [2:0] SIZE_16B = 3'd4;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
+
+  // request pipeline: 81 c and 81 n by shifts, then base + 81 c in two halves
+  logic fetch_fire;
+  logic [DESC_PTR_W-1:0] reserved_r;
+  logic p1_valid_r;
+  logic p2_valid_r;
+  logic p3_valid_r;
+  logic p4_valid_r;
+  logic [AXI_ADDR_W-1:0] p1_base_r;
+  logic [AXI_ADDR_W-1:0] p2_base_r;
+  logic [HIGH_W-1:0] p3_high_r;
+  logic [CCE_W-1:0] p1_cce_r;
+  logic [CCE_W-1:0] p2_cce_r;
+  logic [CCE_W-1:0] p3_cce_r;
+  logic [CCE_W-1:0] p4_cce_r;
+  logic [FETCH_COUNT_W-1:0] p1_count_r;
+  logic [FETCH_COUNT_W-1:0] p2_count_r;
+  logic [FETCH_COUNT_W-1:0] p3_count_r;
+  logic [FETCH_COUNT_W-1:0] p4_count_r;
+  logic [PROD_W-1:0] p1_cce80_r;
+  logic [LEN_W-1:0] p1_count80_r;
+  logic [PROD_W-1:0] p2_prod_r;
+  logic [LEN_W-1:0] p2_len_r;
+  logic [LOW_W:0] p3_low_r;
+  logic [LEN_W-1:0] p3_len_m1_r;
+  logic [HIGH_W-1:0] p4_high_r;
+  logic [LOW_W-1:0] p4_low_r;
+  // the byte offset of the last byte is not needed, only its beat
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LEN_W-1:0] p4_span_r;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // descriptors, read by the address issue and then by the realigner
+  logic [DESCS-1:0][BEAT_ADDR_W-1:0] desc_addr_r;
+  logic [DESCS-1:0][OFFSET_W-1:0] desc_offset_r;
+  logic [DESCS-1:0][NBEATS_W-1:0] desc_beats_r;
+  logic [DESCS-1:0][CCE_W-1:0] desc_cce_r;
+  logic [DESCS-1:0][FETCH_COUNT_W-1:0] desc_count_r;
+  logic [DESC_PTR_W-1:0] desc_wr_ptr_r;
+  logic [DESC_PTR_W-1:0] desc_ar_ptr_r;
+  logic [DESC_PTR_W-1:0] desc_rl_ptr_r;
+
+  // address issue
+  logic ar_active_r;
+  logic [PAGE_W-1:0] page_r;
+  logic [PAGE_W-1:0] page_next_r;
+  logic page_ok_r;
+  logic [PAGE_BEATS_W-1:0] beat_r;
+  logic [NBEATS_W-1:0] rem_r;
+  logic [BEATS_W-1:0] to_page;
+  logic [BEATS_W-1:0] beats;
+  logic [PAGE_BEATS_W:0] beat_sum;
+  logic ar_load;
+  logic ar_issue;
+  logic arvalid_r;
+  logic [BEAT_ADDR_W-1:0] araddr_r;
+  logic [AXI_LEN_W-1:0] arlen_r;
+  logic [READS_W-1:0] reads_r;
+  logic r_fire;
+  logic r_last_fire;
+
+  // realigner: a two-beat window, chunk start counted from the older beat
+  logic rl_active_r;
+  logic rl_load;
+  logic [WIN_POS_W-1:0] rl_pos_r;
+  logic [NBEATS_W-1:0] rl_beats_r;
+  logic [CHUNK_IDX_W-1:0] rl_chunk_r;
+  logic [CCE_W-1:0] rl_cce_r;
+  logic [FETCH_COUNT_W-1:0] rl_cces_left_r;
+  logic [AXI_DATA_W-1:0] win_old_r;
+  logic [AXI_DATA_W-1:0] win_new_r;
+  logic err_old_r;
+  logic err_new_r;
+  logic last_chunk;
+  logic [WIN_POS_W-1:0] chunk_bytes;
+  logic chunk_fits;
+  logic emit;
+  logic rl_done;
+  logic [2*AXI_DATA_W-1:0] window;
+  logic [CHUNK_W-1:0] chunk_data;
+  logic chunk_error;
+
+  // output register
+  logic out_valid_r;
+  logic [CHUNK_W-1:0] out_data_r;
+  logic [CCE_W-1:0] out_cce_r;
+  logic [CHUNK_IDX_W-1:0] out_idx_r;
+  logic out_error_r;
+
+  // request intake, credited against free descriptors
+  assign o_fetch_ready = i_rst_n && reserved_r != DESC_PTR_W'(DESCS);
+  assign fetch_fire = i_fetch_valid && o_fetch_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+      p3_valid_r <= 1'b0;
+      p4_valid_r <= 1'b0;
+    end else begin
+      reserved_r <= reserved_r + DESC_PTR_W'(fetch_fire) - DESC_PTR_W'(rl_done);
+      p1_valid_r <= fetch_fire;
+      p2_valid_r <= p1_valid_r;
+      p3_valid_r <= p2_valid_r;
+      p4_valid_r <= p3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_base_r <= i_fetch_base;
+    p1_cce_r <= i_fetch_cce;
+    p1_count_r <= i_fetch_count;
+    p1_cce80_r <= (PROD_W'(i_fetch_cce) << 6) + (PROD_W'(i_fetch_cce) << 4);
+    p1_count80_r <= (LEN_W'(i_fetch_count) << 6) + (LEN_W'(i_fetch_count) << 4);
+
+    p2_base_r <= p1_base_r;
+    p2_cce_r <= p1_cce_r;
+    p2_count_r <= p1_count_r;
+    p2_prod_r <= p1_cce80_r + PROD_W'(p1_cce_r);
+    p2_len_r <= p1_count80_r + LEN_W'(p1_count_r);
+
+    p3_high_r <= p2_base_r[AXI_ADDR_W-1:LOW_W];
+    p3_cce_r <= p2_cce_r;
+    p3_count_r <= p2_count_r;
+    p3_low_r <= {1'b0, p2_base_r[LOW_W-1:0]} + (LOW_W + 1)'(p2_prod_r);
+    p3_len_m1_r <= p2_len_r - 1'b1;
+
+    p4_high_r <= p3_high_r + HIGH_W'(p3_low_r[LOW_W]);
+    p4_low_r <= p3_low_r[LOW_W-1:0];
+    p4_cce_r <= p3_cce_r;
+    p4_count_r <= p3_count_r;
+    p4_span_r <= LEN_W'(p3_low_r[OFFSET_W-1:0]) + p3_len_m1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p4_valid_r) begin
+      desc_addr_r[desc_wr_ptr_r[DESC_IDX_W-1:0]] <= {p4_high_r, p4_low_r[LOW_W-1:OFFSET_W]};
+      desc_offset_r[desc_wr_ptr_r[DESC_IDX_W-1:0]] <= p4_low_r[OFFSET_W-1:0];
+      desc_beats_r[desc_wr_ptr_r[DESC_IDX_W-1:0]] <= NBEATS_W'(p4_span_r[LEN_W-1:OFFSET_W]) + 1'b1;
+      desc_cce_r[desc_wr_ptr_r[DESC_IDX_W-1:0]] <= p4_cce_r;
+      desc_count_r[desc_wr_ptr_r[DESC_IDX_W-1:0]] <= p4_count_r;
+    end
+  end
+
+  // address issue: bursts of up to 16 beats, cut at every 4 KB page
+  assign ar_load = !ar_active_r && desc_ar_ptr_r != desc_wr_ptr_r;
+  assign to_page = (beat_r[PAGE_BEATS_W-1:4] == '1) ? BEATS_MAX - BEATS_W'(beat_r[3:0]) : BEATS_MAX;
+  assign beats = (rem_r < NBEATS_W'(to_page)) ? BEATS_W'(rem_r) : to_page;
+  assign ar_issue = ar_active_r && page_ok_r && (!arvalid_r || i_axi_arready) &&
+      reads_r != READS_W'(READS_MAX);
+  assign beat_sum = {1'b0, beat_r} + (PAGE_BEATS_W + 1)'(beats);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_wr_ptr_r <= '0;
+      desc_ar_ptr_r <= '0;
+      ar_active_r <= 1'b0;
+      page_ok_r <= 1'b0;
+      arvalid_r <= 1'b0;
+    end else begin
+      if (p4_valid_r) desc_wr_ptr_r <= desc_wr_ptr_r + 1'b1;
+      page_ok_r <= 1'b1;
+      if (ar_load) begin
+        desc_ar_ptr_r <= desc_ar_ptr_r + 1'b1;
+        ar_active_r <= 1'b1;
+        page_ok_r <= 1'b0;
+      end else if (ar_issue) begin
+        if (rem_r == NBEATS_W'(beats)) ar_active_r <= 1'b0;
+        if (beat_sum[PAGE_BEATS_W]) page_ok_r <= 1'b0;
+      end
+      if (ar_issue) arvalid_r <= 1'b1;
+      else if (i_axi_arready) arvalid_r <= 1'b0;
+    end
+  end
+
+  // the page increment is registered, so a new page waits one cycle before its burst
+  always_ff @(posedge i_clk) begin
+    page_next_r <= page_r + 1'b1;
+    if (ar_load) begin
+      {page_r, beat_r} <= desc_addr_r[desc_ar_ptr_r[DESC_IDX_W-1:0]];
+      rem_r <= desc_beats_r[desc_ar_ptr_r[DESC_IDX_W-1:0]];
+    end else if (ar_issue) begin
+      beat_r <= beat_sum[PAGE_BEATS_W-1:0];
+      if (beat_sum[PAGE_BEATS_W]) page_r <= page_next_r;
+      rem_r <= rem_r - NBEATS_W'(beats);
+    end
+    if (ar_issue) begin
+      araddr_r <= {page_r, beat_r};
+      arlen_r  <= AXI_LEN_W'(beats - 1'b1);
+    end
+  end
+
+  assign o_axi_arid = '0;
+  assign o_axi_araddr = {araddr_r, OFFSET_W'(0)};
+  assign o_axi_arlen = arlen_r;
+  assign o_axi_arsize = SIZE_16B;
+  assign o_axi_arburst = BURST_INCR;
+  assign o_axi_arcache = CACHE_MODIFIABLE;
+  assign o_axi_arprot = '0;
+  assign o_axi_arvalid = i_rst_n && arvalid_r;
+
+  // bursts in flight from address valid to last beat
+  assign r_fire = i_axi_rvalid && o_axi_rready;
+  assign r_last_fire = r_fire && i_axi_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reads_r <= '0;
+    else reads_r <= reads_r + READS_W'(ar_issue) - READS_W'(r_last_fire);
+  end
+
+  // realigner: a beat is taken once the older one holds no byte still needed
+  assign rl_load = !rl_active_r && desc_rl_ptr_r != desc_wr_ptr_r;
+  assign o_axi_rready = i_rst_n && rl_active_r && rl_beats_r != '0 && rl_pos_r >= BEAT_STEP;
+
+  assign last_chunk = (rl_chunk_r == LAST_CHUNK);
+  assign chunk_bytes = last_chunk ? WIN_POS_W'(LAST_CHUNK_BYTES) : WIN_POS_W'(CHUNK_BYTES);
+  assign chunk_fits = last_chunk ? rl_pos_r <= WIN_POS_W'(2 * BEAT_BYTES - LAST_CHUNK_BYTES) :
+      rl_pos_r <= WIN_POS_W'(2 * BEAT_BYTES - CHUNK_BYTES);
+  assign emit = rl_active_r && chunk_fits && (!out_valid_r || i_chunk_ready);
+  assign rl_done = emit && last_chunk && rl_cces_left_r == FETCH_COUNT_W'(1);
+
+  assign window = {win_new_r, win_old_r};
+
+  always_comb begin
+    chunk_data = CHUNK_W'(window >> {rl_pos_r[WIN_POS_W-2:0], 3'b000});
+    if (last_chunk) chunk_data[CHUNK_W-1:8*LAST_CHUNK_BYTES] = '0;
+    chunk_error = (rl_pos_r < BEAT_STEP && err_old_r) ||
+        (rl_pos_r + chunk_bytes > BEAT_STEP && err_new_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_rl_ptr_r <= '0;
+      rl_active_r   <= 1'b0;
+    end else begin
+      if (rl_load) rl_active_r <= 1'b1;
+      else if (rl_done) begin
+        rl_active_r   <= 1'b0;
+        desc_rl_ptr_r <= desc_rl_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // a new request starts two beats ahead of the window
+  always_ff @(posedge i_clk) begin
+    if (rl_load) begin
+      rl_pos_r <= WIN_POS_W'(2 * BEAT_BYTES) +
+          WIN_POS_W'(desc_offset_r[desc_rl_ptr_r[DESC_IDX_W-1:0]]);
+      rl_beats_r <= desc_beats_r[desc_rl_ptr_r[DESC_IDX_W-1:0]];
+      rl_chunk_r <= '0;
+      rl_cce_r <= desc_cce_r[desc_rl_ptr_r[DESC_IDX_W-1:0]];
+      rl_cces_left_r <= desc_count_r[desc_rl_ptr_r[DESC_IDX_W-1:0]];
+    end else begin
+      rl_pos_r <= rl_pos_r + (emit ? chunk_bytes : '0) - (r_fire ? BEAT_STEP : '0);
+      if (r_fire) rl_beats_r <= rl_beats_r - 1'b1;
+      if (emit) begin
+        rl_chunk_r <= last_chunk ? '0 : rl_chunk_r + 1'b1;
+        if (last_chunk) begin
+          rl_cce_r <= rl_cce_r + 1'b1;
+          rl_cces_left_r <= rl_cces_left_r - 1'b1;
+        end
+      end
+    end
+    if (r_fire) begin
+      win_old_r <= win_new_r;
+      win_new_r <= i_axi_rdata;
+      err_old_r <= err_new_r;
+      err_new_r <= i_axi_rresp[1];
+    end
+  end
+
+  // chunk output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else if (emit) out_valid_r <= 1'b1;
+    else if (i_chunk_ready) out_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      out_data_r  <= chunk_data;
+      out_cce_r   <= rl_cce_r;
+      out_idx_r   <= rl_chunk_r;
+      out_error_r <= chunk_error;
+    end
+  end
+
+  assign o_chunk_valid = out_valid_r;
+  assign o_chunk_data  = out_data_r;
+  assign o_chunk_cce   = out_cce_r;
+  assign o_chunk_idx   = out_idx_r;
+  assign o_chunk_error = out_error_r;
+
+  // assertions, kept from synthesis because its front end reads no implications
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arlen
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid |-> o_axi_arlen < AXI_LEN_W'(BURST_MAX)
+        && 9'(o_axi_araddr[11:4]) + 9'(o_axi_arlen) < 9'd256);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READS_W'(READS_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> reads_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserved_r <= DESC_PTR_W'(DESCS)
+        && DESC_PTR_W'(desc_wr_ptr_r - desc_rl_ptr_r) <= reserved_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    DESC_PTR_W'(desc_ar_ptr_r - desc_rl_ptr_r) <= DESC_PTR_W'(desc_wr_ptr_r - desc_rl_ptr_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_fire |-> i_fetch_count != '0 && i_fetch_count <= FETCH_COUNT_W'(FETCH_CCES_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rl_done |-> rl_beats_r == '0 && !r_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rl_active_r && !chunk_fits |-> rl_beats_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_valid && !i_chunk_ready |=> o_chunk_valid && $stable(
+      o_chunk_data
+  ) && $stable(
+      o_chunk_cce
+  ) && $stable(
+      o_chunk_idx
+  ) && $stable(
+      o_chunk_error
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,361 @@
+module ht_bus_wrm
+  import ht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // records in job order
+    input  logic       i_rec_valid,
+    output logic       o_rec_ready,
+    input  record_t    i_rec,
+    input  logic       i_rec_last,
+    input  job_stats_t i_rec_stats,
+
+    // ring
+    input  logic [AXI_ADDR_W-5:0] i_ring_base,
+    input  logic [RING_IDX_W-1:0] i_ring_size,
+    input  logic                  i_ring_clear,
+    output logic [RING_IDX_W-1:0] o_ring_wr,
+
+    // job done
+    output logic       o_job_done,
+    output logic       o_job_error,
+    output job_stats_t o_job_stats,
+
+    // axi4 master, write
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic [           3:0] o_axi_awcache,
+    output logic [           2:0] o_axi_awprot,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    // bit 1 marks slverr and decerr, bit 0 only tells them apart
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [           1:0] i_axi_bresp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready
+);
+
+  localparam int REC_DEPTH = BURST_MAX;
+  localparam int REC_IDX_W = $clog2(REC_DEPTH);
+  localparam int REC_PTR_W = REC_IDX_W + 1;
+  localparam int BURSTS = 4;
+  localparam int BURST_IDX_W = $clog2(BURSTS);
+  localparam int BURST_PTR_W = BURST_IDX_W + 1;
+  localparam int STATS_DEPTH = 2;
+  localparam int STATS_PTR_W = $clog2(STATS_DEPTH) + 1;
+  localparam int BEATS_W = $clog2(BURST_MAX) + 1;
+  localparam int PAGE_BEATS_W = 8;
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - 4;
+  localparam int LOW_W = RING_IDX_W;
+  localparam int HIGH_W = BEAT_ADDR_W - LOW_W;
+  localparam logic [BEATS_W-1:0] BEATS_MAX = BEATS_W'(BURST_MAX);
+  localparam logic [2:0] SIZE_16B = 3'd4;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
+  localparam int FRESH_W = 2;
+
+  // record fifo, entries freed once sent on w
+  record_t rec_mem[REC_DEPTH];
+  logic [REC_PTR_W-1:0] rec_wr_ptr_r;
+  logic [REC_PTR_W-1:0] rec_as_ptr_r;
+  logic [REC_PTR_W-1:0] rec_w_ptr_r;
+  logic [REC_PTR_W-1:0] rec_count;
+  logic [REC_PTR_W-1:0] unassigned;
+  logic rec_fire;
+  logic rec_error;
+  logic last_pend_r;
+  logic err_acc_r;
+  logic pend_err_r;
+
+  // job statistics, one entry per job whose last record is in flight
+  job_stats_t stats_mem[STATS_DEPTH];
+  logic [STATS_PTR_W-1:0] stats_wr_ptr_r;
+  logic [STATS_PTR_W-1:0] stats_rd_ptr_r;
+  logic stats_full;
+
+  // ring position of the next burst
+  logic [RING_IDX_W-1:0] pos_r;
+  logic lap_r;
+  logic [RING_IDX_W-1:0] idx_r;
+  logic [RING_IDX_W-1:0] idx_nxt;
+  logic [RING_IDX_W:0] low_sum_r;
+  logic [RING_IDX_W-1:0] to_end_r;
+  logic [BEAT_ADDR_W-1:0] beat_addr_r;
+  logic [BEATS_W-1:0] limit_r;
+  logic [BEATS_W-1:0] to_page;
+  logic [BEATS_W-1:0] to_end;
+  logic [FRESH_W-1:0] fresh_r;
+
+  // burst decision
+  logic issue;
+  logic [BEATS_W-1:0] beats;
+  logic wrap;
+  logic burst_last;
+
+  // bursts from decision to write response
+  logic [BURSTS-1:0][BEATS_W-1:0] burst_len_r;
+  logic [BURSTS-1:0][RING_IDX_W-1:0] burst_wr_r;
+  logic [BURSTS-1:0] burst_last_r;
+  logic [BURSTS-1:0] burst_err_r;
+  logic [BURST_PTR_W-1:0] burst_tail_r;
+  logic [BURST_PTR_W-1:0] burst_w_ptr_r;
+  logic [BURST_PTR_W-1:0] burst_head_r;
+  logic [BURST_PTR_W-1:0] burst_count;
+
+  // channels
+  logic awvalid_r;
+  logic [BEAT_ADDR_W-1:0] awaddr_r;
+  logic [AXI_LEN_W-1:0] awlen_r;
+  logic wvalid_r;
+  logic wlast_r;
+  logic [AXI_DATA_W-1:0] wdata_r;
+  logic [BEATS_W-1:0] w_beat_r;
+  logic w_load;
+  logic w_burst_end;
+  logic b_fire;
+  logic b_error;
+  logic berr_acc_r;
+  logic [RING_IDX_W-1:0] ring_wr_r;
+  logic job_done_r;
+  logic job_error_r;
+  job_stats_t job_stats_r;
+
+  // record intake. After a last record the next job waits until that record has
+  // a burst, so a burst never holds the end of one job and the start of the next.
+  assign rec_count = rec_wr_ptr_r - rec_w_ptr_r;
+  assign unassigned = rec_wr_ptr_r - rec_as_ptr_r;
+  assign stats_full = (stats_wr_ptr_r - stats_rd_ptr_r) == STATS_PTR_W'(STATS_DEPTH);
+  assign o_rec_ready = i_rst_n && rec_count != REC_PTR_W'(REC_DEPTH) && !last_pend_r && !stats_full;
+  assign rec_fire = i_rec_valid && o_rec_ready;
+  assign rec_error = (i_rec.status == ST_BUS_ERROR) || (i_rec.status == ST_CONFIG_ERROR);
+
+  always_ff @(posedge i_clk) begin
+    if (rec_fire) rec_mem[rec_wr_ptr_r[REC_IDX_W-1:0]] <= i_rec;
+    if (rec_fire && i_rec_last) stats_mem[stats_wr_ptr_r[STATS_PTR_W-2:0]] <= i_rec_stats;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_wr_ptr_r <= '0;
+      stats_wr_ptr_r <= '0;
+      last_pend_r <= 1'b0;
+      err_acc_r <= 1'b0;
+      pend_err_r <= 1'b0;
+    end else begin
+      if (rec_fire) begin
+        rec_wr_ptr_r <= rec_wr_ptr_r + 1'b1;
+        if (i_rec_last) begin
+          stats_wr_ptr_r <= stats_wr_ptr_r + 1'b1;
+          pend_err_r <= err_acc_r || rec_error;
+          err_acc_r <= 1'b0;
+        end else begin
+          err_acc_r <= err_acc_r || rec_error;
+        end
+      end
+      if (rec_fire && i_rec_last) last_pend_r <= 1'b1;
+      else if (issue && burst_last) last_pend_r <= 1'b0;
+    end
+  end
+
+  // address and burst limit of the ring position, two stages behind it
+  assign to_page = (low_sum_r[PAGE_BEATS_W-1:4] == '1) ?
+      BEATS_MAX - BEATS_W'(low_sum_r[3:0]) : BEATS_MAX;
+  assign to_end = (to_end_r >= RING_IDX_W'(BURST_MAX)) ? BEATS_MAX : BEATS_W'(to_end_r);
+
+  always_ff @(posedge i_clk) begin
+    low_sum_r <= {1'b0, i_ring_base[LOW_W-1:0]} + {1'b0, pos_r};
+    to_end_r <= i_ring_size - pos_r;
+    beat_addr_r <= {
+      i_ring_base[BEAT_ADDR_W-1:LOW_W] + HIGH_W'(low_sum_r[LOW_W]), low_sum_r[LOW_W-1:0]
+    };
+    limit_r <= (to_page < to_end) ? to_page : to_end;
+  end
+
+  // burst decision
+  assign beats = (unassigned < REC_PTR_W'(limit_r)) ? BEATS_W'(unassigned) : limit_r;
+  assign burst_count = burst_tail_r - burst_head_r;
+  assign issue = fresh_r == '0 && unassigned != '0 && !awvalid_r &&
+      burst_count != BURST_PTR_W'(BURSTS);
+  assign wrap = (to_end_r == RING_IDX_W'(beats));
+  assign burst_last = last_pend_r && (REC_PTR_W'(beats) == unassigned);
+  assign idx_nxt = (wrap && lap_r) ? '0 : idx_r + RING_IDX_W'(beats);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear) begin
+      pos_r   <= '0;
+      lap_r   <= 1'b0;
+      idx_r   <= '0;
+      fresh_r <= '1;
+    end else if (issue) begin
+      pos_r   <= wrap ? '0 : pos_r + RING_IDX_W'(beats);
+      lap_r   <= lap_r ^ wrap;
+      idx_r   <= idx_nxt;
+      fresh_r <= '1;
+    end else if (fresh_r != '0) begin
+      fresh_r <= fresh_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_as_ptr_r <= '0;
+      burst_tail_r <= '0;
+      awvalid_r <= 1'b0;
+    end else begin
+      if (issue) begin
+        rec_as_ptr_r <= rec_as_ptr_r + REC_PTR_W'(beats);
+        burst_tail_r <= burst_tail_r + 1'b1;
+        awvalid_r <= 1'b1;
+      end else if (i_axi_awready) begin
+        awvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      awaddr_r <= beat_addr_r;
+      awlen_r <= AXI_LEN_W'(beats - 1'b1);
+      burst_len_r[burst_tail_r[BURST_IDX_W-1:0]] <= beats;
+      burst_wr_r[burst_tail_r[BURST_IDX_W-1:0]] <= idx_nxt;
+      burst_last_r[burst_tail_r[BURST_IDX_W-1:0]] <= burst_last;
+      burst_err_r[burst_tail_r[BURST_IDX_W-1:0]] <= pend_err_r;
+    end
+  end
+
+  assign o_axi_awid = '0;
+  assign o_axi_awaddr = {awaddr_r, 4'b0000};
+  assign o_axi_awlen = awlen_r;
+  assign o_axi_awsize = SIZE_16B;
+  assign o_axi_awburst = BURST_INCR;
+  assign o_axi_awcache = CACHE_MODIFIABLE;
+  assign o_axi_awprot = '0;
+  assign o_axi_awvalid = i_rst_n && awvalid_r;
+
+  // write data, which may run ahead of its address
+  assign w_load = (rec_w_ptr_r != rec_as_ptr_r) && (!wvalid_r || i_axi_wready);
+  assign w_burst_end = (w_beat_r == burst_len_r[burst_w_ptr_r[BURST_IDX_W-1:0]] - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_w_ptr_r <= '0;
+      burst_w_ptr_r <= '0;
+      w_beat_r <= '0;
+      wvalid_r <= 1'b0;
+    end else begin
+      if (w_load) begin
+        rec_w_ptr_r <= rec_w_ptr_r + 1'b1;
+        wvalid_r <= 1'b1;
+        if (w_burst_end) begin
+          w_beat_r <= '0;
+          burst_w_ptr_r <= burst_w_ptr_r + 1'b1;
+        end else begin
+          w_beat_r <= w_beat_r + 1'b1;
+        end
+      end else if (i_axi_wready) begin
+        wvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load) begin
+      wdata_r <= rec_mem[rec_w_ptr_r[REC_IDX_W-1:0]];
+      wlast_r <= w_burst_end;
+    end
+  end
+
+  assign o_axi_wdata = wdata_r;
+  assign o_axi_wstrb = '1;
+  assign o_axi_wlast = wlast_r;
+  assign o_axi_wvalid = i_rst_n && wvalid_r;
+
+  // write responses in burst order
+  assign o_axi_bready = i_rst_n;
+  assign b_fire = i_axi_bvalid && o_axi_bready;
+  assign b_error = i_axi_bresp[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_head_r <= '0;
+      stats_rd_ptr_r <= '0;
+      berr_acc_r <= 1'b0;
+      job_done_r <= 1'b0;
+      job_error_r <= 1'b0;
+    end else begin
+      job_done_r <= 1'b0;
+      if (b_fire) begin
+        burst_head_r <= burst_head_r + 1'b1;
+        if (burst_last_r[burst_head_r[BURST_IDX_W-1:0]]) begin
+          stats_rd_ptr_r <= stats_rd_ptr_r + 1'b1;
+          berr_acc_r <= 1'b0;
+          job_done_r <= 1'b1;
+          job_error_r <= burst_err_r[burst_head_r[BURST_IDX_W-1:0]] || berr_acc_r || b_error;
+        end else begin
+          berr_acc_r <= berr_acc_r || b_error;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear) ring_wr_r <= '0;
+    else if (b_fire) ring_wr_r <= burst_wr_r[burst_head_r[BURST_IDX_W-1:0]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]])
+      job_stats_r <= stats_mem[stats_rd_ptr_r[STATS_PTR_W-2:0]];
+  end
+
+  assign o_ring_wr   = ring_wr_r;
+  assign o_job_done  = job_done_r;
+  assign o_job_error = job_error_r;
+  assign o_job_stats = job_stats_r;
+
+  // assertions, kept from synthesis because its front end reads no implications
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awlen
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wlast
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid |-> o_axi_awlen < AXI_LEN_W'(BURST_MAX)
+        && 9'(o_axi_awaddr[11:4]) + 9'(o_axi_awlen) < 9'd256);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> beats != '0 && RING_IDX_W'(beats) <= to_end_r && pos_r < i_ring_size);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    idx_r == pos_r + (lap_r ? i_ring_size : '0) || i_ring_size == '0 || i_ring_clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_count <= REC_PTR_W'(REC_DEPTH) && unassigned <= rec_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_count <= BURST_PTR_W'(BURSTS)
+        && BURST_PTR_W'(burst_w_ptr_r - burst_head_r) <= burst_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_bvalid |-> burst_w_ptr_r != burst_head_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_clear |-> rec_count == '0 && burst_count == '0 && !awvalid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done |-> $past(
+      stats_wr_ptr_r != stats_rd_ptr_r
+  ));
+`endif
+
+endmodule
