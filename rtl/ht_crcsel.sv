@@ -5,36 +5,36 @@ module ht_crcsel
     input logic i_rst_n,
 
     // pass start
-    input logic                               i_start,
-    input logic [       A_W-1:0]              i_a,
-    input logic [           2:0]              i_rnti_count,
-    input logic [  RNTI_MAX-1:0][RNTI_W-1:0]  i_rnti,
-    input logic [     CRC_W-1:0]              i_crc_init,
+    input logic                            i_start,
+    input logic [     A_W-1:0]             i_a,
+    input logic [         2:0]             i_rnti_count,
+    input logic [RNTI_MAX-1:0][RNTI_W-1:0] i_rnti,
+    input logic [   CRC_W-1:0]             i_crc_init,
 
     // selection from the sorter
-    input logic                           i_sel_valid,
-    input logic                           i_sel_fork,
-    input logic [LIST-1:0][   LIST_W-1:0] i_sel_parent,
-    input logic [LIST-1:0]                i_sel_bit,
-    input logic [LIST-1:0]                i_sel_live,
-    input logic [  ROLE_W-1:0]            i_sel_role,
-    input logic [LIST-1:0][     PM_W-1:0] i_pm,
+    input logic                          i_sel_valid,
+    input logic                          i_sel_fork,
+    input logic [  LIST-1:0][LIST_W-1:0] i_sel_parent,
+    input logic [  LIST-1:0]             i_sel_bit,
+    input logic [  LIST-1:0]             i_sel_live,
+    input logic [ROLE_W-1:0]             i_sel_role,
+    input logic [  LIST-1:0][  PM_W-1:0] i_pm,
 
     // information bits of a node, up to 16 a cycle
-    input logic                               i_bits_valid,
-    input logic [                4:0]         i_bits_count,
-    input logic [               15:0][ROLE_W-1:0] i_bits_roles,
-    input logic [           LIST-1:0][    15:0] i_bits,
+    input logic                        i_bits_valid,
+    input logic [     4:0]             i_bits_count,
+    input logic [    15:0][ROLE_W-1:0] i_bits_roles,
+    input logic [LIST-1:0][      15:0] i_bits,
 
     input logic i_end,
 
     // update done, survivors after the crc check
-    output logic                           o_upd_valid,
-    output logic [LIST-1:0][   LIST_W-1:0] o_upd_parent,
-    output logic [LIST-1:0]                o_upd_bit,
-    output logic [LIST-1:0]                o_live,
-    output logic                           o_abort,
-    output logic [     K_W-1:0]            o_depth,
+    output logic                        o_upd_valid,
+    output logic [LIST-1:0][LIST_W-1:0] o_upd_parent,
+    output logic [LIST-1:0]             o_upd_bit,
+    output logic [LIST-1:0]             o_live,
+    output logic                        o_abort,
+    output logic [ K_W-1:0]             o_depth,
 
     // final selection
     output logic              o_final_valid,
@@ -43,5 +43,281 @@ module ht_crcsel
     output logic [       1:0] o_final_rnti_idx,
     output logic [  PM_W-1:0] o_final_metric
 );
+
+  localparam int POS_W = K_W + 1;
+  localparam int PAIRS = LIST * (LIST - 1) / 2;
+
+  function automatic int pair_index(input int i, input int j);
+    return i * (2 * LIST - i - 1) / 2 + j - i - 1;
+  endfunction
+
+  // The node-bit port serves node decoders that are not built yet. It is left unconnected inside,
+  // so a node decision must not reach this unit until that path exists.
+  // verilator lint_off UNUSEDSIGNAL
+  logic bits_unused;
+  assign bits_unused = ^{i_bits_valid, i_bits_count, i_bits_roles, i_bits};
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [A_W-1:0] row_base_r;
+  logic [POS_W-1:0] pos_base_r;
+  logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti_r;
+
+  logic [LIST-1:0][CRC_W-1:0] syndrome_r;
+  logic [LIST-1:0][RNTI_MAX-1:0] mask_r;
+  logic [LIST-1:0] live_r;
+  logic [LIST-1:0][CRC_W-1:0] syndrome_nxt;
+  logic [LIST-1:0][RNTI_MAX-1:0] mask_nxt;
+  logic [LIST-1:0] live_nxt;
+
+  logic sel_fork;
+  logic [POS_W-1:0] pos;
+  logic [A_W-1:0] row_idx;
+  logic is_payload;
+  logic is_parity;
+  logic [CRC_W-1:0] row;
+  logic [CRC_W-1:0] pos_onehot;
+  logic [RNTI_MAX-1:0] rnti_bit;
+
+  logic upd_valid_r;
+  logic [LIST-1:0][LIST_W-1:0] upd_parent_r;
+  logic [LIST-1:0] upd_bit_r;
+  logic abort_r;
+  logic [K_W-1:0] depth_r;
+
+  logic end_r;
+  logic [PAIRS-1:0] first;
+  logic [PAIRS-1:0] first_r;
+  logic [LIST-1:0] best;
+  logic [LIST-1:0] best_lane;
+  logic [LIST_W-1:0] best_idx;
+  logic [PM_W-1:0] best_pm;
+  logic [RNTI_MAX-1:0] best_mask;
+  logic [1:0] best_rnti;
+  logic final_valid_r;
+  logic final_found_r;
+  logic [LIST_W-1:0] final_lane_r;
+  logic [1:0] final_rnti_r;
+  logic [PM_W-1:0] final_pm_r;
+
+  assign sel_fork = i_sel_valid && i_sel_fork && !i_start;
+
+  // pass constants
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      row_base_r <= i_a - 1'b1;
+      pos_base_r <= POS_W'(i_a) + POS_W'(CRC_W - 1);
+      rnti_r <= i_rnti;
+    end
+  end
+
+  // role decode, shared by all lanes
+  // pos = A + 23 - role is the syndrome bit checked by a crc bit and, for a payload bit, 24 above
+  // the generator row it adds.
+  assign pos = pos_base_r - POS_W'(i_sel_role);
+  assign row_idx = row_base_r - i_sel_role;
+  assign is_payload = pos >= POS_W'(CRC_W);
+  assign is_parity = !is_payload && pos >= POS_W'(RNTI_W);
+  assign row = CRC_ROWS[row_idx];
+
+  always_comb begin
+    for (int b = 0; b < CRC_W; b++) pos_onehot[b] = pos == POS_W'(b);
+    for (int t = 0; t < RNTI_MAX; t++) rnti_bit[t] = |(rnti_r[t] & pos_onehot[RNTI_W-1:0]);
+  end
+
+  // children take the parent state, then their own bit
+  always_comb begin
+    for (int r = 0; r < LIST; r++) begin
+      logic [CRC_W-1:0] parent_syndrome;
+      logic [RNTI_MAX-1:0] parent_mask;
+      logic expect_bit;
+      logic [RNTI_MAX-1:0] keep;
+
+      parent_syndrome = syndrome_r[i_sel_parent[r]];
+      parent_mask = mask_r[i_sel_parent[r]];
+      expect_bit = |(parent_syndrome & pos_onehot);
+      if (is_payload) keep = '1;
+      else if (is_parity) keep = {RNTI_MAX{i_sel_bit[r] == expect_bit}};
+      else keep = ~({RNTI_MAX{i_sel_bit[r] ^ expect_bit}} ^ rnti_bit);
+
+      syndrome_nxt[r] = parent_syndrome ^ (is_payload && i_sel_bit[r] ? row : '0);
+      mask_nxt[r] = parent_mask & keep;
+      live_nxt[r] = i_sel_live[r] && mask_nxt[r] != '0;
+    end
+  end
+
+  // path state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else if (i_start) begin
+      live_r <= LIST'(1);
+    end else if (sel_fork) begin
+      live_r <= live_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      syndrome_r[0] <= i_crc_init;
+      mask_r[0] <= RNTI_MAX'((1 << i_rnti_count) - 1);
+    end else if (sel_fork) begin
+      syndrome_r <= syndrome_nxt;
+      mask_r <= mask_nxt;
+    end
+  end
+
+  // answer to the core
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_parent_r <= '0;
+      upd_bit_r <= '0;
+      abort_r <= 1'b0;
+      depth_r <= '0;
+    end else begin
+      upd_valid_r <= sel_fork;
+      if (i_start) begin
+        abort_r <= 1'b0;
+        depth_r <= '0;
+      end else if (sel_fork) begin
+        upd_parent_r <= i_sel_parent;
+        upd_bit_r <= i_sel_bit;
+        abort_r <= live_nxt == '0;
+        depth_r <= depth_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_upd_valid = upd_valid_r;
+  assign o_upd_parent = upd_parent_r;
+  assign o_upd_bit = upd_bit_r;
+  assign o_live = live_r;
+  assign o_abort = abort_r;
+  assign o_depth = depth_r;
+
+  // final selection, stage 1: every pair of lanes
+  for (genvar i = 0; i < LIST; i++) begin : g_row
+    for (genvar j = i + 1; j < LIST; j++) begin : g_col
+      assign first[pair_index(i, j)] = i_pm[i] <= i_pm[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) end_r <= 1'b0;
+    else end_r <= i_end && !i_start;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_end) first_r <= first;
+  end
+
+  // stage 2: the live lane that precedes every other live lane
+  always_comb begin
+    for (int l = 0; l < LIST; l++) begin
+      best[l] = live_r[l];
+      for (int m = 0; m < LIST; m++) begin
+        if (m < l) best[l] &= !live_r[m] || !first_r[pair_index(m, l)];
+        else if (m > l) best[l] &= !live_r[m] || first_r[pair_index(l, m)];
+      end
+    end
+
+    // lane 0 when none is live
+    best_lane = live_r != '0 ? best : LIST'(1);
+    best_idx  = '0;
+    best_pm   = '0;
+    best_mask = '0;
+    for (int l = 0; l < LIST; l++) begin
+      best_idx |= best_lane[l] ? LIST_W'(l) : '0;
+      best_pm |= best_lane[l] ? i_pm[l] : '0;
+      best_mask |= best_lane[l] ? mask_r[l] : '0;
+    end
+
+    best_rnti = '0;
+    for (int t = RNTI_MAX - 1; t >= 0; t--) begin
+      if (best_mask[t]) best_rnti = 2'(t);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      final_valid_r <= 1'b0;
+      final_found_r <= 1'b0;
+      final_lane_r <= '0;
+      final_rnti_r <= '0;
+      final_pm_r <= '0;
+    end else begin
+      final_valid_r <= end_r && !i_start;
+      if (end_r) begin
+        final_found_r <= live_r != '0;
+        final_lane_r <= best_idx;
+        final_rnti_r <= live_r != '0 ? best_rnti : '0;
+        final_pm_r <= best_pm;
+      end
+    end
+  end
+
+  assign o_final_valid = final_valid_r;
+  assign o_final_found = final_found_r;
+  assign o_final_lane = final_lane_r;
+  assign o_final_rnti_idx = final_rnti_r;
+  assign o_final_metric = final_pm_r;
+
+`ifndef SYNTHESIS
+  logic [LIST-1:0] selected_r;
+  logic [LIST-1:0][PM_W-1:0] end_pm_r;
+  logic [LIST-1:0] has_rnti;
+
+  always_ff @(posedge i_clk) begin
+    if (sel_fork) selected_r <= i_sel_live;
+    if (i_end) end_pm_r <= i_pm;
+  end
+
+  always_comb begin
+    for (int l = 0; l < LIST; l++) has_rnti[l] = mask_r[l] != '0;
+  end
+
+  a_upd_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_fork |=> o_upd_valid);
+
+  a_abort_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid |-> o_abort == (o_live == '0));
+
+  a_live_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid |-> (o_live & ~selected_r) == '0);
+
+  a_live_has_rnti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~has_rnti) == '0);
+
+  a_rnti_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> i_rnti_count != '0 && i_rnti_count <= 3'(RNTI_MAX));
+
+  a_start_one_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_live == LIST'(1));
+
+  a_role_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_fork |-> pos <= pos_base_r);
+
+  a_final_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_end && !i_start ##1 !i_start |=> o_final_valid);
+
+  // the metrics must hold still while the final selection reads them
+  a_final_pm_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_r |-> i_pm == end_pm_r);
+
+  a_final_is_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_final_valid && o_final_found |-> o_live[o_final_lane]);
+
+  a_final_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_final_valid |-> o_final_found == (o_live != '0));
+
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_end && i_sel_valid));
+`endif
 
 endmodule

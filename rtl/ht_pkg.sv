@@ -239,10 +239,12 @@ package ht_pkg;
   // remainder of the 24 leading ones ahead of an A-bit payload
   function automatic crc_inits_t crc_inits();
     crc_inits_t inits;
+    crc_rows_t rows;
+    rows = crc_rows();
     for (int a = 0; a <= A_MAX; a++) begin
       inits[a] = '0;
       if (a + CRC_W <= K_MAX) begin
-        for (int m = a; m < a + CRC_W; m++) inits[a] ^= CRC_ROWS[m];
+        for (int m = a; m < a + CRC_W; m++) inits[a] ^= rows[m];
       end
     end
     return inits;
