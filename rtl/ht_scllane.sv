@@ -1,0 +1,198 @@
+module ht_scllane
+  import ht_pkg::*;
+  import ht_scl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_gate_en,
+    input logic [PE_GROUPS-1:0] i_pe_gate_en,
+
+    // own llr copy, read by every lane through the core
+    input  logic [RD_SRC_W-1:0]            i_rd_src,
+    output logic [      PE-1:0][LLR_W-1:0] o_copy_a,
+    output logic [      PE-1:0][LLR_W-1:0] o_copy_b,
+
+    // operands of the compute stage
+    input logic                            i_opd_en,
+    input logic [PE_GROUPS-1:0]            i_opd_groups,
+    input logic [       PE-1:0][LLR_W-1:0] i_opd_a,
+    input logic [       PE-1:0][LLR_W-1:0] i_opd_b,
+
+    // compute and write
+    input  step_op_e                 i_op,
+    input  logic     [SUM_SRC_W-1:0] i_sum_src,
+    input  logic                     i_wr_en,
+    input  logic     [  WR_ROWS-1:0] i_wr_row,
+    output logic     [    LLR_W-1:0] o_leaf,
+
+    // partial sums, stage s at bits 2^s - 1 .. 2^(s+1) - 2
+    input  logic [NMAX_LOG-1:0] i_sums_we,
+    input  logic [   SUM_W-1:0] i_sums_from,
+    input  logic [   SUM_W-1:0] i_sums_mask,
+    input  logic [NMAX_LOG-1:0] i_sums_clear,
+    input  logic                i_bit,
+    output logic [   SUM_W-1:0] o_sums,
+
+    // payload
+    input  logic             i_pay_we,
+    input  logic [A_MAX-1:0] i_pay_from,
+    input  logic [A_MAX-1:0] i_pay_onehot,
+    output logic [A_MAX-1:0] o_payload
+);
+
+  logic [PE-1:0][LLR_W-1:0] opd_a;
+  logic [PE-1:0][LLR_W-1:0] opd_b;
+  logic [PE-1:0][LLR_W-1:0] pe_llr;
+  logic [PE-1:0] pe_sum;
+  logic [2**RD_SRC_W-1:0][PE-1:0][LLR_W-1:0] src_a;
+  logic [2**RD_SRC_W-1:0][PE-1:0][LLR_W-1:0] src_b;
+  logic [2**SUM_SRC_W-1:0][PE-1:0] src_sum;
+
+  // llr memory, one clock gate per written row
+  for (genvar s = 1; s <= MEM_STAGES; s++) begin : g_stage
+    localparam int ROWS = step_chunks(s + 1);
+    localparam int LLRS = row_llrs(s);
+    logic [ROWS*LLRS-1:0][LLR_W-1:0] llr;
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic gclk;
+      logic [LLRS-1:0][LLR_W-1:0] row;
+
+      ht_clkgate u_gate (
+          .i_clk (i_clk),
+          .i_en  (i_gate_en & i_wr_en & i_wr_row[wr_index(s+1, r)]),
+          .o_gclk(gclk)
+      );
+
+      always_ff @(posedge gclk) begin
+        row <= pe_llr[LLRS-1:0];
+      end
+
+      assign llr[r*LLRS+:LLRS] = row;
+    end
+  end
+
+  // read sources: step at stage k, chunk c takes positions c*PE + i and 2^(k-1) + c*PE + i
+  for (genvar k = 1; k <= MEM_STAGES; k++) begin : g_rd
+    localparam int HALF = 2 ** (k - 1);
+    for (genvar c = 0; c < step_chunks(k); c++) begin : g_chunk
+      if (HALF >= PE) begin : g_full
+        assign src_a[rd_index(k, c)] = g_stage[k].llr[c*PE+:PE];
+        assign src_b[rd_index(k, c)] = g_stage[k].llr[HALF+c*PE+:PE];
+      end else begin : g_part
+        assign src_a[rd_index(k, c)] = {{(PE - HALF) * LLR_W{1'b0}}, g_stage[k].llr[0+:HALF]};
+        assign src_b[rd_index(k, c)] = {{(PE - HALF) * LLR_W{1'b0}}, g_stage[k].llr[HALF+:HALF]};
+      end
+    end
+  end
+
+  for (genvar idx = RD_SRCS; idx < 2 ** RD_SRC_W; idx++) begin : g_rd_spare
+    assign src_a[idx] = '0;
+    assign src_b[idx] = '0;
+  end
+
+  assign o_copy_a = src_a[i_rd_src];
+  assign o_copy_b = src_b[i_rd_src];
+
+  // operand registers per pe group
+  for (genvar grp = 0; grp < PE_GROUPS; grp++) begin : g_opd
+    logic gclk;
+    logic [PE_GROUP-1:0][LLR_W-1:0] a;
+    logic [PE_GROUP-1:0][LLR_W-1:0] b;
+
+    ht_clkgate u_gate (
+        .i_clk (i_clk),
+        .i_en  (i_gate_en & i_opd_en & i_opd_groups[grp] & i_pe_gate_en[grp]),
+        .o_gclk(gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      a <= i_opd_a[grp*PE_GROUP+:PE_GROUP];
+      b <= i_opd_b[grp*PE_GROUP+:PE_GROUP];
+    end
+
+    assign opd_a[grp*PE_GROUP+:PE_GROUP] = a;
+    assign opd_b[grp*PE_GROUP+:PE_GROUP] = b;
+  end
+
+  // partial sums of a g step at stage k, chunk c: stage k - 1, bits c*PE + i
+  for (genvar k = 1; k <= NMAX_LOG; k++) begin : g_sum
+    localparam int HALF = 2 ** (k - 1);
+    for (genvar c = 0; c < step_chunks(k); c++) begin : g_chunk
+      if (HALF >= PE) begin : g_full
+        assign src_sum[sum_index(k, c)] = o_sums[HALF-1+c*PE+:PE];
+      end else begin : g_part
+        assign src_sum[sum_index(k, c)] = {{(PE - HALF) {1'b0}}, o_sums[HALF-1+:HALF]};
+      end
+    end
+  end
+
+  for (genvar idx = SUM_SRCS; idx < 2 ** SUM_SRC_W; idx++) begin : g_sum_spare
+    assign src_sum[idx] = '0;
+  end
+
+  assign pe_sum = src_sum[i_sum_src];
+
+  for (genvar i = 0; i < PE; i++) begin : g_pe
+    ht_sclpe u_pe (
+        .i_op (i_op),
+        .i_sum(pe_sum[i]),
+        .i_a  (opd_a[i]),
+        .i_b  (opd_b[i]),
+        .o_llr(pe_llr[i])
+    );
+  end
+
+  assign o_leaf = pe_llr[0];
+
+  // partial sums, one clock gate per stage
+  for (genvar s = 0; s < NMAX_LOG; s++) begin : g_sums
+    localparam int BASE = 2 ** s - 1;
+    localparam int SIZE = 2 ** s;
+    logic gclk;
+    logic [SIZE-1:0] bits;
+
+    ht_clkgate u_gate (
+        .i_clk (i_clk),
+        .i_en  (i_gate_en & i_sums_we[s]),
+        .o_gclk(gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
+          ^ (i_sums_mask[BASE+:SIZE] & {SIZE{i_bit}});
+    end
+
+    assign o_sums[BASE+:SIZE] = bits;
+  end
+
+  // payload
+  logic pay_gclk;
+  logic [A_MAX-1:0] payload;
+
+  ht_clkgate u_pay_gate (
+      .i_clk (i_clk),
+      .i_en  (i_gate_en & i_pay_we),
+      .o_gclk(pay_gclk)
+  );
+
+  always_ff @(posedge pay_gclk) begin
+    payload <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & {A_MAX{i_bit}});
+  end
+
+  assign o_payload = payload;
+
+`ifndef SYNTHESIS
+  // writes only inside the lane's enable window
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_en && |i_wr_row) |-> i_gate_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> i_gate_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_sums_we |-> i_gate_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_we |-> i_gate_en);
+
+  // selects in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> i_rd_src < RD_SRC_W'(RD_SRCS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_row));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_pay_onehot));
+`endif
+
+endmodule

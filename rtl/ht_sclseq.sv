@@ -1,0 +1,218 @@
+module ht_sclseq
+  import ht_pkg::*;
+  import ht_scl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // pass control
+    input logic               i_load,
+    input logic [N_LOG_W-1:0] i_n_log,
+    input logic               i_stop,
+
+    // code tables, data one cycle after the address
+    output logic [   FRZ_ROW_W-1:0]             o_frz_row,
+    input  logic [FRZ_ROW_BITS-1:0]             i_frz_bits,
+    output logic [      ROLE_W-1:0]             o_role_idx,
+    input  logic [            15:0][ROLE_W-1:0] i_roles,
+
+    // step in the issue stage
+    output logic  o_step_valid,
+    output logic  o_step_wait,
+    output step_t o_step,
+    input  logic  i_step_go
+);
+
+  localparam int ROLE_WINDOW = 16;
+  localparam int WINDOW_W = $clog2(ROLE_WINDOW);
+  localparam int LOAD_CYCLES = 3;
+
+  typedef logic [STEP_CHUNK_W-1:0] chunk_table_t[2**STAGE_W];
+
+  function automatic chunk_table_t last_chunks();
+    chunk_table_t table_out;
+    for (int k = 0; k < 2 ** STAGE_W; k++) begin
+      table_out[k] = (k >= 1 && k <= NMAX_LOG) ? STEP_CHUNK_W'(step_chunks(k) - 1) : '0;
+    end
+    return table_out;
+  endfunction
+
+  localparam chunk_table_t LAST_CHUNK = last_chunks();
+
+  // stage of the g step that opens leaf + 1
+  function automatic logic [STAGE_W-1:0] g_stage(input logic [LEAF_W-1:0] leaf);
+    logic [STAGE_W-1:0] ones;
+    ones = '0;
+    for (int b = LEAF_W - 1; b >= 0; b--) begin
+      if (!leaf[b]) ones = STAGE_W'(b);
+    end
+    return ones + STAGE_W'(1);
+  endfunction
+
+  // table windows
+  logic [1:0] load_cnt_r;
+  logic load_busy_r;
+  logic [FRZ_ROW_W-1:0] frz_row_r;
+  logic [FRZ_ROW_BITS-1:0] frz_cur_r;
+  logic [FRZ_ROW_BITS-1:0] frz_nxt_r;
+  logic [1:0] frz_fill_r;
+  logic [ROLE_W-1:0] role_idx_r;
+  logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_cur_r;
+  logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_nxt_r;
+  logic [1:0] role_fill_r;
+  logic [K_W-1:0] info_r;
+
+  // step registers
+  logic step_valid_r;
+  logic step_gap_r;
+  logic step_wait_r;
+  logic [STAGE_W-1:0] stage_r;
+  step_op_e op_r;
+  logic [STEP_CHUNK_W-1:0] chunk_r;
+  logic [LEAF_W-1:0] leaf_r;
+  logic [LEAF_W-1:0] leaf_last;
+
+  logic leaf_step;
+  logic leaf_frozen;
+  logic frz_shift;
+  logic role_shift;
+
+  assign leaf_last   = LEAF_W'((1 << i_n_log) - 1);
+  assign leaf_step   = (stage_r == STAGE_W'(1));
+  assign leaf_frozen = frz_cur_r[leaf_r[3:0]];
+  assign frz_shift   = i_step_go && leaf_step && (&leaf_r[3:0]);
+  assign role_shift  = i_step_go && leaf_step && !leaf_frozen && (&info_r[WINDOW_W-1:0]);
+
+  // prologue: current then next window of both tables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_busy_r <= 1'b0;
+      load_cnt_r  <= '0;
+    end else if (i_load) begin
+      load_busy_r <= 1'b1;
+      load_cnt_r  <= '0;
+    end else if (load_busy_r) begin
+      load_cnt_r <= load_cnt_r + 2'd1;
+      if (load_cnt_r == 2'(LOAD_CYCLES - 1)) load_busy_r <= 1'b0;
+    end
+  end
+
+  // frozen flags, sixteen leaves a row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frz_row_r  <= '0;
+      frz_cur_r  <= '0;
+      frz_nxt_r  <= '0;
+      frz_fill_r <= '0;
+    end else begin
+      frz_fill_r <= {frz_fill_r[0], frz_shift};
+      if (i_load) begin
+        frz_row_r <= '0;
+      end else if (load_busy_r && load_cnt_r == 2'd0) begin
+        frz_row_r <= FRZ_ROW_W'(1);
+      end else if (frz_shift) begin
+        frz_row_r <= frz_row_r + FRZ_ROW_W'(1);
+      end
+
+      if (load_busy_r && load_cnt_r == 2'd1) frz_cur_r <= i_frz_bits;
+      else if (frz_shift) frz_cur_r <= frz_nxt_r;
+
+      if ((load_busy_r && load_cnt_r == 2'd2) || frz_fill_r[1]) frz_nxt_r <= i_frz_bits;
+    end
+  end
+
+  // roles, sixteen information leaves a window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      role_idx_r <= '0;
+      role_cur_r <= '0;
+      role_nxt_r <= '0;
+      role_fill_r <= '0;
+      info_r <= '0;
+    end else begin
+      role_fill_r <= {role_fill_r[0], role_shift};
+      if (i_load) begin
+        role_idx_r <= '0;
+      end else if ((load_busy_r && load_cnt_r == 2'd0) || role_shift) begin
+        role_idx_r <= role_idx_r + ROLE_W'(ROLE_WINDOW);
+      end
+
+      if (load_busy_r && load_cnt_r == 2'd1) role_cur_r <= i_roles;
+      else if (role_shift) role_cur_r <= role_nxt_r;
+
+      if ((load_busy_r && load_cnt_r == 2'd2) || role_fill_r[1]) role_nxt_r <= i_roles;
+
+      if (i_load) info_r <= '0;
+      else if (i_step_go && leaf_step && !leaf_frozen) info_r <= info_r + K_W'(1);
+    end
+  end
+
+  // tree walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+      step_gap_r <= 1'b0;
+      step_wait_r <= 1'b0;
+      stage_r <= '0;
+      op_r <= OP_F;
+      chunk_r <= '0;
+      leaf_r <= '0;
+    end else if (i_stop) begin
+      step_valid_r <= 1'b0;
+      step_gap_r   <= 1'b0;
+      step_wait_r  <= 1'b0;
+    end else if (load_busy_r && load_cnt_r == 2'(LOAD_CYCLES - 1)) begin
+      step_valid_r <= 1'b1;
+      step_gap_r <= 1'b0;
+      step_wait_r <= 1'b0;
+      stage_r <= STAGE_W'(i_n_log);
+      op_r <= OP_F;
+      chunk_r <= '0;
+      leaf_r <= '0;
+    end else if (i_step_go) begin
+      step_wait_r <= 1'b0;
+      if (chunk_r != LAST_CHUNK[stage_r]) begin
+        chunk_r <= chunk_r + STEP_CHUNK_W'(1);
+      end else if (!leaf_step) begin
+        // the next step reads what this one writes
+        stage_r <= stage_r - STAGE_W'(1);
+        op_r <= OP_F;
+        chunk_r <= '0;
+        step_gap_r <= 1'b1;
+      end else if (leaf_r == leaf_last) begin
+        step_valid_r <= 1'b0;
+      end else begin
+        stage_r <= g_stage(leaf_r);
+        op_r <= OP_G;
+        chunk_r <= '0;
+        leaf_r <= leaf_r + LEAF_W'(1);
+        step_wait_r <= !leaf_frozen;
+      end
+    end else begin
+      step_gap_r <= 1'b0;
+    end
+  end
+
+  assign o_step_valid = step_valid_r && !step_gap_r;
+  assign o_step_wait = step_wait_r;
+  assign o_step = '{
+          stage: stage_r,
+          op: op_r,
+          chunk: chunk_r,
+          leaf: leaf_r,
+          frozen: leaf_frozen,
+          last: leaf_r == leaf_last,
+          role: role_cur_r[info_r[WINDOW_W-1:0]]
+      };
+  assign o_frz_row = frz_row_r;
+  assign o_role_idx = role_idx_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_go |-> o_step_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_step_valid |-> stage_r >= STAGE_W'(1) && stage_r <= STAGE_W'(i_n_log));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load |-> !step_valid_r && !load_busy_r);
+`endif
+
+endmodule
