@@ -53,9 +53,10 @@ elab:
 	  p=$$( [ $$b = default ] && echo "-G CACHE_EN=1 -G ADAPTIVE_EN=1" || echo "-G CACHE_EN=0 -G ADAPTIVE_EN=0" ); \
 	  echo "yosys elaboration, $$b build"; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS --top ht_top $$p $(RTL) syn/stubs.sv; \
-	    hierarchy -check -top ht_top; proc; flatten; opt_expr -mux_undef; opt_clean; check -assert -nolatches; \
-	    setundef -undriven -anyseq; select -assert-none t:\$$anyseq" \
+	    hierarchy -check -top ht_top; proc; flatten; opt_expr -mux_undef; opt_clean; \
+	    check -assert -nolatches; write_json $(BUILD)/elab/$$b.json" \
 	    || { echo "elab failed, see $(BUILD)/elab/$$b.log"; exit 1; }; \
+	  $(PYTHON) dv/check_elab.py $(BUILD)/elab/$$b.json || exit 1; \
 	done
 
 pytest:
