@@ -10,7 +10,9 @@ REF := dv/ref/ht_ref_pkg.sv
 TB_F := dv/tb/tb.f
 TB := $(shell cat $(TB_F) 2>/dev/null)
 CASES := $(wildcard dv/tests/cases/*.case)
-VECTORS := $(patsubst dv/tests/cases/%.case,$(BUILD)/vectors/%.vec,$(CASES))
+RANDOM_SEEDS := 1 2 3
+VECTORS := $(patsubst dv/tests/cases/%.case,$(BUILD)/vectors/%.vec,$(CASES)) \
+	$(foreach s,$(RANDOM_SEEDS),$(BUILD)/vectors/random_$(s).vec)
 TABLES := $(BUILD)/vectors/tables.txt
 
 # builds: default (cache and adaptive list) and base (neither)
@@ -29,6 +31,10 @@ all: lint elab test
 $(BUILD)/vectors/%.vec: dv/tests/cases/%.case dv/vectors/gen_vectors.py dv/vectors/ht_code.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/vectors/gen_vectors.py $< $@
+
+$(BUILD)/vectors/random_%.vec: dv/vectors/gen_vectors.py dv/vectors/ht_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/vectors/gen_vectors.py --random $* $@
 
 $(TABLES): dv/vectors/dump_tables.py dv/vectors/ht_code.py
 	@mkdir -p $(@D)

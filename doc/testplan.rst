@@ -1,0 +1,352 @@
+Houting-SCL test plan
+=====================
+
+The top-level testbench drives ``ht_top`` through its ports only. Every
+expectation comes from *Houting-SCL interface*, *Houting-SCL decoder* and the
+bit-exact reference model ``ht_ref_pkg``, never from the design.
+
+Testbench
+---------
+
+The testbench module ``ht_tb`` (``dv/tb``) instantiates ``ht_top`` with the
+build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Behaviour
+   * - AXI memory
+     - ``ht_axi_mem.sv``
+     - Sparse byte memory, unwritten bytes read as zero. Read data of a
+       burst starts no earlier than the latency (default 40 cycles) after its
+       address handshake, and bursts return in order. Every ready and every
+       memory-side valid is low with a set probability per channel (default
+       50 %), optionally with at most one low cycle in a row. Read and write
+       errors are injected by address range, per 16-byte beat. An errored
+       write burst is not stored. Write responses can be held back.
+   * - AXI4-Lite host
+     - ``ht_tb_env_pkg.sv`` (``host_c``)
+     - Write with strobes and read, each with random gaps before the address,
+       data and response handshakes (AW before W, W before AW or both
+       together). Any ``AxPROT`` can be given.
+   * - Channel plant
+     - ``ht_tb_pkg.sv`` (``plant_job``)
+     - Builds the CORESET of a job from a vector file: CCEs 0 to the highest
+       used CCE, ``y = (1 - 2e) + sigma n`` on CCEs carrying a transmitted DCI
+       and ``y = sigma n`` elsewhere, ``LLR = clamp(round(scale y), -32, 31)``
+       with rounding half to even. The noise ``n`` is ``$dist_normal`` on the
+       seed ``NSEED`` with a standard deviation of 10\ :sup:`6`, scaled by
+       10\ :sup:`-6`, drawn LLR by LLR in CCE order and only when sigma is not
+       zero. The LLRs are packed six bits each, LSB first, from the job's base.
+   * - Ring reader
+     - ``env_c::read_ring``
+     - Polls ``RING_WR`` every ``reader_period`` cycles, checks up to
+       ``reader_batch`` records and writes ``RING_RD`` past them.
+   * - Scoreboard
+     - ``env_c::check_record``, ``env_c::check_sent``
+     - Compares every record with ``ht_ref_pkg::ref_decode_job``. Config-error
+       and bus-error records are also derived from the record rules and must
+       agree with the model. Every DCI sent with sigma 0 to an RNTI of the job
+       must be reported on its candidate, found with that RNTI index and
+       payload, or as a duplicate of an earlier found record with both.
+   * - Interrupt service
+     - ``env_c::service_irq``
+     - Reads ``IRQ_STATUS`` when ``o_irq`` is high, checks ``DONE`` and
+       ``ERROR`` against the jobs done since the last clear, clears what it
+       read and checks the statistics registers when no other job finished
+       around the reads.
+   * - Protocol checker
+     - ``ht_tb_check.sv``
+     - Bound to ``ht_top``, see below.
+
+A port monitor follows every record burst. It checks that bursts are written
+in ring order at ``ring_base + 16 (index mod RING_SIZE)``, never cross the
+ring end, never cover a record of a job that was not accepted, and never
+overwrite a record that software has not released. A job is done at the write
+response of its last record. The cycles from the later of its doorbell, its
+ring room and the end of the previous job to that response must stay within
+1,000 + 8,000 n whenever the memory keeps to the conditions of the job bound
+(latency 40, ready low at most one cycle in a row).
+
+Jobs of the register and bus tests hold only invalid candidates (unknown level,
+A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
+are known without decoding and the tests do not depend on the decoder.
+
+Protocol checker
+----------------
+
+The checker samples the ports of ``ht_top`` at every rising edge. It holds
+concurrent assertions for the handshake and burst rules and counting checks for
+the rules that span transfers. A failure ends the test with its message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Ports
+   * - Every valid and ready output and ``o_irq`` low while ``i_rst_n`` is low,
+       from the first reset cycle, and the models quiet too
+     - all
+   * - Valid held until ready, payload stable meanwhile
+     - AR, AW, W of the master, R and B of the memory, B and R of the slave,
+       AW, W and AR of the host
+   * - ID 0, INCR, ``AxSIZE`` 4, ``AxCACHE`` 0b0011, ``AxPROT`` 0, 1 to 16
+       beats, 16-byte aligned address, no 4 KB crossing, all strobes set
+     - AR, AW, W
+   * - At most four read bursts between address handshake and last beat
+     - AR, R
+   * - ``WLAST`` exactly on beat ``AWLEN`` + 1, with data before or after its
+       address
+     - AW, W
+   * - A write response only after its address and last beat, read data only
+       after its address, no ``EXOKAY``
+     - both ports
+
+A cycle watchdog (``+WATCHDOG``, default 3,000,000 cycles) ends a hung test as
+a failure.
+
+Running
+-------
+
+The testbench is compiled with::
+
+   verilator --binary --timing --assert -Wno-fatal --x-initial unique \
+     --x-assign unique -f rtl/ht.f dv/ref/ht_ref_pkg.sv -f dv/tb/tb.f \
+     --top-module ht_tb -GCACHE_EN=1 -GADAPTIVE_EN=1
+
+and run from the repository root as ``Vht_tb +TEST=name [+VEC=file] [+SEED=n]
++verilator+rand+reset+2 +verilator+seed+n``. ``dv/tests/testlist.txt`` lists
+every test with its arguments, and each runs on both builds. A test prints
+exactly one line ``TEST name PASS`` or ``TEST name FAIL: reason``. ``+DUMP``
+prints every record read back.
+
+A decode test that passes every check but was compiled with ``HT_TB_NO_REF``
+defined fails with the reason ``no reference model``.
+
+Register and bus tests
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``reg_reset``
+     - Reset value of every register, reads of the staging window and the
+       doorbell return zero, ``DECERR`` on unmapped offsets and job word 15 for
+       reads and writes, ``SLVERR`` and no change on every read-only
+       register, reserved bits of every writable register, largest ring size,
+       ``AxPROT`` ignored.
+   * - ``reg_strobes``
+     - Byte strobes on ``IRQ_ENABLE``, ``RING_BASE_LO``, ``RING_BASE_HI`` and
+       ``RING_SIZE`` (a merged size of 0 or above 32768 is refused), on staging
+       words (a candidate count, an LLR base byte and the RNTI count changed
+       alone and seen in the doorbell's answer and the records), and
+       ``IRQ_STATUS`` cleared only through the written byte.
+   * - ``ring_regs``
+     - Ring size 0, 32769 and 65535 refused, 1 and 32768 taken. ``RING_RD``
+       outside the span refused (ahead of ``RING_WR``, at twice the size,
+       behind itself) and inside it taken. Base and size refused while a job
+       runs and while one waits for room. A record whose write response is
+       held cannot be released. Base or size writes clear all three indices.
+   * - ``doorbell_checks``
+     - Every doorbell refusal: ring size 0, candidate count 0, 49 and 63,
+       RNTI count 0, 5 and 7, LLR base bits 3:0 set, more candidates than ring
+       records, and each required word left out in turn (words 0 to 4 and
+       candidate words). A refused doorbell keeps the staged words. Two RNTIs
+       need no ``JOB_RNTI23``, line words are never required, 48 candidates
+       with four RNTIs and a base above 4 GB are taken.
+   * - ``written_flags``
+     - Job 5 in the slot of job 1 with only candidate words rewritten is
+       refused, then refused again without ``JOB_RNTI01`` and without
+       ``JOB_RNTI23`` for three RNTIs. Job 6 in the slot of job 2 is staged by
+       writes with no strobe and runs with the words of job 2. With the queue
+       full, staging writes are refused and mark nothing written. A slot freed
+       midway through staging leaves the refused words unwritten, so the
+       doorbell is refused until they are written.
+   * - ``queue_full``
+     - Four jobs held by ring room, ``STATUS`` counts and the ring-wait bit,
+       staging, doorbell and ring size refused with the queue full, and each
+       released batch of records starting exactly the next job.
+   * - ``queue_config``
+     - Two jobs staged and queued with other bases, counts, RNTI counts and
+       candidates while a 40-candidate job runs with its write responses held.
+   * - ``ring_wrap``
+     - A 48-candidate job on a 48-record ring: full and empty differ
+       (``RING_WR`` 48, ``RING_RD`` 0), the next 48-candidate job waits with one
+       record unread and starts once ``RING_RD`` reaches 48, indices wrap to 0
+       at 96, ``RING_RD`` span at the wrap, resizing clears the indices.
+   * - ``irq``
+     - ``IRQ_STATUS`` set with both enables clear, ``o_irq`` as the OR of the
+       enabled bits, W1C of each bit alone.
+   * - ``irq_race``
+     - Latencies from a job's last write response and from a status clear to
+       ``o_irq`` are measured, then clears are placed from four cycles before
+       to four cycles after the done event. A clear taking effect in the cycle
+       of the event must leave ``DONE`` set, an earlier one too, a later one
+       clears it. The test fails if no trial reaches the same cycle.
+   * - ``reset_traffic``
+     - Reset with record writes waiting for their responses and read bursts in
+       flight, an AXI4-Lite write and read presented in the first cycle after
+       reset, every register back at its reset value, a reset during an
+       AXI4-Lite write, then a normal job.
+   * - ``rand_init``
+     - One reset cycle from random initial state, then ``reg_reset`` and a
+       48-record job.
+   * - ``write_error``
+     - ``SLVERR`` on the write of record 3: the record is lost, ``RING_WR``
+       still advances, the job is done and ``ERROR`` is set.
+
+Decode tests
+------------
+
+Decode tests stage their jobs as soon as a slot is free, read the ring with the
+ring reader and serve the interrupt as described above. At the end,
+``RING_WR``, ``RING_RSV`` and ``RING_RD`` equal the record count modulo twice
+the ring size, ``STATUS`` is 0 and the statistics registers hold those of the
+last job. Unless stated, the ring holds 64 records at ``0xE0_0000_0000`` and
+the memory keeps to the conditions of the job bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Vectors
+     - Covers
+   * - ``smoke``
+     - ``smoke``
+     - One noiseless job at levels 1, 2, 4 and 8.
+   * - ``levels``
+     - ``levels``
+     - Every level and payload sizes across the range, with noise.
+   * - ``ratematch``
+     - ``ratematch``
+     - Repetition, puncturing and shortening at one payload size.
+   * - ``overlap``
+     - ``overlap``
+     - The same DCI on overlapping candidates: found on the first in job
+       order, duplicate records naming it on the others. At least one
+       duplicate must be seen.
+   * - ``noise_only``
+     - ``noise_only``
+     - Noise-only candidates: no found or duplicate record.
+   * - ``crc_fail``
+     - ``crc_fail``
+     - DCIs whose CRC fails for every RNTI of the job: every record not found.
+   * - ``equal_ke``
+     - ``equal_ke``
+     - Neighbouring candidates of equal K and E with the signal on the second
+       and on the third.
+   * - ``jobs2``
+     - ``jobs2``
+     - Two jobs with different settings back to back, the second queued
+       while the first runs, with the write channels ready 25 % of the time and
+       delayed write responses.
+   * - ``ring_two48``
+     - ``48cand``
+     - Two 48-candidate jobs on a 64-record ring read four records every 300
+       cycles, so the second job waits for room and wraps the ring.
+   * - ``ring_wait``
+     - jobs made by the testbench
+     - A 40-candidate job fills a 48-record ring, the next job waits with
+       ``STATUS`` showing the ring wait and writes nothing until a ``RING_RD``
+       write releases room.
+   * - ``bus_error``
+     - ``levels``
+     - ``SLVERR`` or ``DECERR`` on one beat inside a CCE of the middle
+       candidate: its candidates get bus-error records, the others are
+       decoded, ``ERROR`` is set.
+   * - ``random_1`` to ``random_3``
+     - ``random_S`` from ``gen_vectors.py --random S``
+     - Random jobs with random memory latency, backpressure, host gaps,
+       reader speed and ring size drawn from the seed.
+   * - ``target36``
+     - ``target36``
+     - The 36-candidate job with first data after 40 cycles and every ready
+       low half the time. Prints ``MEASURE target36_cycles N``, the cycles from
+       the doorbell's response to the last write response. A figure above
+       22,000 is reported and does not fail the test.
+
+Cover points
+------------
+
+The checker holds these ``cover property`` points. They are counted in a
+build with ``--coverage-user``, and the last column names tests that reach
+each one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Event
+     - Reached by
+   * - ``c_reads_max``
+     - four read bursts in flight
+     - most decode tests
+   * - ``c_read_16_beats``
+     - a 16-beat read burst
+     - most decode tests
+   * - ``c_read_page_end``
+     - a read burst ending on a 4 KB boundary
+     - ``levels``, ``jobs2``, ``ring_two48``, random tests
+   * - ``c_read_error``
+     - an error response on a read beat
+     - ``bus_error``
+   * - ``c_write_error``
+     - an error response on a record burst
+     - ``write_error``
+   * - ``c_read_stall``
+     - the block holds ``RREADY`` low with read data waiting
+     - decode tests
+   * - ``c_ar_wait``, ``c_w_wait``
+     - a master valid waiting for its ready
+     - decode tests, ``irq``, ``doorbell_checks``
+   * - ``c_write_burst``
+     - a record burst of several beats
+     - ``queue_config``
+   * - ``c_write_page_end``
+     - a record burst ending on a 4 KB boundary
+     - ``queue_config``
+   * - ``c_write_data_first``
+     - write data ahead of its address
+     - bus tests, ``jobs2``
+   * - ``c_rec_not_found``, ``c_rec_found``, ``c_rec_duplicate``
+     - a record of each decoding status written
+     - random tests, ``overlap``, ``ring_two48``
+   * - ``c_rec_bus_error``, ``c_rec_config_error``
+     - a bus-error and a config-error record written
+     - ``bus_error``, bus tests
+   * - ``c_rec_rerun``
+     - a record with the rerun flag
+     - not reached yet
+   * - ``c_rec_abort``
+     - a record with the abort flag
+     - random tests, ``ring_two48``, ``target36``
+   * - ``c_rec_rnti3``, ``c_rec_cand47``
+     - a DCI found for RNTI index 3, the record of candidate 47
+     - random tests, ``ring_wrap``
+   * - ``c_axil_same_cycle``, ``c_axil_data_first``
+     - AXI4-Lite address and data together, data first
+     - every test
+   * - ``c_axil_slverr``, ``c_axil_decerr_write``, ``c_axil_decerr_read``
+     - each error response of the register port
+     - ``reg_reset``, ``doorbell_checks``
+   * - ``c_axil_b_stall``, ``c_axil_r_stall``
+     - a register response waiting for the host
+     - random tests, every test
+   * - ``c_irq``
+     - ``o_irq`` high
+     - ``irq``, decode tests
+   * - ``c_reset_reads``, ``c_reset_writes``
+     - reset with read bursts, with record writes in flight
+     - ``reset_traffic``
+   * - ``c_first_cycle_access``
+     - an AXI4-Lite address taken in the first cycle after reset
+     - ``reset_traffic``
+
+The tests also print what they reached: the number of found and duplicate
+records, the DCIs checked against their payload, the read bursts and the most
+in flight, the jobs held to the bound, and in ``irq_race`` the trials whose
+clear fell in the cycle of the done event.

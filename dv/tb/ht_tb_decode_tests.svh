@@ -1,0 +1,341 @@
+// decode tests: jobs from vector files or made here, records checked against the reference
+// model and every noiseless dci against its payload
+
+bit reader_hold;
+longint measured_cycles;
+
+// a job of noise on a 32-CCE coreset, candidates on level boundaries
+function job_c noise_job(int count, logic [AXI_ADDR_W-1:0] base, int nseed, real sigma = 1.0);
+  job_c job;
+  int unsigned r;
+  int levels[5];
+  levels = '{1, 2, 4, 8, 16};
+  r = 32'(nseed) * 32'd7919 + 32'd13;
+  job = new();
+  job.name = $sformatf("noise job, seed %0d", nseed);
+  job.base = base;
+  job.rnti_count = int'(rand_range(r, 1, 4));
+  for (int i = 0; i < RNTI_MAX; i++) job.rnti[i] = 16'(rand_range(r, 1, 16'hFFFE));
+  job.sigma = sigma;
+  job.scale = 4.0;
+  job.nseed = nseed;
+  job.has_noise = 1'b1;
+  for (int i = 0; i < count; i++) begin
+    int level;
+    int a_max;
+    level = levels[rand_range(r, 0, 4)];
+    a_max = (CCE_LLRS * level - CRC_W < A_MAX) ? CCE_LLRS * level - CRC_W : A_MAX;
+    job.cand.push_back(
+        make_cand(
+        level * int'(rand_range(r, 0, 32 / level - 1)), level, int'(rand_range(r, A_MIN, a_max))));
+  end
+  plant_job(job);
+  return job;
+endfunction
+
+// coresets into memory. A job whose buffer overlaps an earlier one with other LLRs is
+// moved up by whole megabytes, which keeps its offset inside the 4 KB page
+task load_jobs(job_c list[$]);
+  logic [7:0] seen[logic [AXI_ADDR_W-1:0]];
+  foreach (list[k]) begin
+    int cces;
+    if (list[k].llr.size() == 0) plant_job(list[k]);
+    cces = list[k].llr.size() / CCE_LLRS;
+    for (int j = 0; j < k; j++) begin
+      longint lo;
+      longint hi;
+      lo = longint'(list[j].base);
+      hi = lo + longint'(list[j].llr.size() / CCE_LLRS * CCE_BYTES);
+      if (longint'(list[k].base) < hi && longint'(list[k].base) + longint'(cces * CCE_BYTES) > lo)
+      begin
+        logic [AXI_ADDR_W-1:0] moved;
+        moved = list[k].base + 40'h10_0000 * AXI_ADDR_W'(k);
+        tb_note($sformatf("job %0d at %h overlaps job %0d, moved to %h", k, list[k].base, j, moved
+                ));
+        list[k].base = moved;
+      end
+    end
+    for (int c = 0; c < cces; c++) begin
+      logic [CCE_BYTES*8-1:0] bits;
+      for (int j = 0; j < CCE_LLRS; j++) bits[LLR_IN_W*j+:LLR_IN_W] = list[k].llr[CCE_LLRS*c+j];
+      for (int b = 0; b < CCE_BYTES; b++) begin
+        logic [AXI_ADDR_W-1:0] addr;
+        addr = list[k].base + AXI_ADDR_W'(CCE_BYTES * c + b);
+        if (seen.exists(addr) && seen[addr] != bits[8*b+:8]) begin
+          tb_error($sformatf("jobs %0d and an earlier one put different LLRs at %h", k, addr));
+          return;
+        end
+        if (addr >= RING_FAR && addr < RING_FAR + 40'h10_0000) begin
+          tb_error($sformatf("job %0d coreset overlaps the ring at %h", k, addr));
+          return;
+        end
+        seen[addr] = bits[8*b+:8];
+        mem.poke(addr, bits[8*b+:8]);
+      end
+    end
+    expect_job(list[k]);
+  end
+endtask
+
+task wait_free_slot();
+  logic [31:0] status;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[2:0] < 3'(SLOTS)) return;
+    wait_cycles(32);
+  end
+endtask
+
+// stage every job as soon as a slot is free, read the ring and serve the interrupt
+task run_jobs(job_c list[$], int ring, string what);
+  longint total;
+  total = 0;
+  foreach (list[k]) total += list[k].count();
+  load_jobs(list);
+  set_ring(RING_FAR, ring);
+  set_irq_enable(2'b11);
+  reader_stop  = 1'b0;
+  service_stop = 1'b0;
+  fork
+    begin
+      while (reader_hold) @(posedge vif.clk);
+      read_ring(total);
+    end
+    irq_service_loop();
+  join_none
+  foreach (list[k]) begin
+    wait_free_slot();
+    stage_job(list[k]);
+    doorbell(list[k], OKAY, $sformatf("%s job %0d", what, k));
+  end
+  while (g_read < total || jobs_done < list.size()) @(posedge vif.clk);
+  service_stop = 1'b1;
+  while (!service_idle) @(posedge vif.clk);
+  wait_cycles(IRQ_MARGIN + 2);
+  service_irq(1'b0);
+  check_quiet(what);
+
+  // statistics of the last job
+  if (list[list.size()-1].exp_known) begin
+    job_stats_t want;
+    want = list[list.size()-1].exp_stats;
+    reg_expect(REG_STAT_PASSES, want.passes, {what, ": STAT_PASSES of the last job"});
+    reg_expect(REG_STAT_RERUNS, want.reruns, {what, ": STAT_RERUNS of the last job"});
+    reg_expect(REG_STAT_ABORTS, want.aborts, {what, ": STAT_ABORTS of the last job"});
+    reg_expect(REG_STAT_DEPTH, want.depth, {what, ": STAT_DEPTH of the last job"});
+    stats_checked++;
+  end
+  $display(
+      "%s: %0d jobs, %0d records, %0d found, %0d duplicates, %0d sent DCIs checked, %0d read bursts, at most %0d open, %0d jobs held to the bound",
+      what, list.size(), total, found_seen, dup_seen, tx_checked, reads_seen, max_reads_open,
+      bound_checked);
+endtask
+
+// memory that keeps to the conditions of the job bound, with random gaps
+task memory_for_bound();
+  mem.latency = 40;
+  mem.set_low_pct(50);
+  mem.low_run_max = 1;
+  mem.b_delay = 2;
+  bound_mode = 1'b1;
+endtask
+
+task load_vectors(output job_c list[$], output string why);
+  why = "";
+  list.delete();
+  if (vec_path == "") begin
+    why = "no vector file given (+VEC)";
+    return;
+  end
+  if (!read_vectors(vec_path, list, why)) return;
+endtask
+
+task test_vectors(int check, output string why);
+  job_c list[$];
+  load_vectors(list, why);
+  if (why != "") return;
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  case (check)
+    CHECK_NO_FOUND: begin
+      if (found_seen != 0 || dup_seen != 0)
+        tb_error($sformatf("%0d found and %0d duplicate records on noise", found_seen, dup_seen));
+    end
+    CHECK_ALL_NOT_FOUND: begin
+      foreach (act_rec[g])
+      if (act_rec[g].status != ST_NOT_FOUND)
+        tb_error($sformatf("record %0d: %s, every candidate should fail", g, rec_str(act_rec[g])));
+    end
+    CHECK_DUPLICATE: begin
+      if (dup_seen == 0) tb_error("no duplicate record on overlapping candidates");
+    end
+    default: ;
+  endcase
+endtask
+
+// two jobs back to back with the write channels mostly stalled
+task test_jobs2(output string why);
+  job_c list[$];
+  load_vectors(list, why);
+  if (why != "") return;
+  if (list.size() < 2) begin
+    why = $sformatf("%s holds %0d job, two are needed", vec_path, list.size());
+    return;
+  end
+  mem.latency = 40;
+  mem.set_low_pct(50);
+  mem.low_pct[2] = 75;
+  mem.low_pct[3] = 75;
+  mem.low_pct[4] = 60;
+  mem.b_delay = 12;
+  run_jobs(list, 64, test_name);
+endtask
+
+// two 48-candidate jobs on a 64-record ring, read slowly
+task test_ring_two48(output string why);
+  job_c list[$];
+  why = "";
+  if (vec_path != "") begin
+    load_vectors(list, why);
+    if (why != "") return;
+  end else begin
+    list.push_back(noise_job(48, 40'h00_0020_0000, 11));
+    list.push_back(noise_job(48, 40'h00_0030_0000, 12));
+  end
+  if (list.size() != 2 || list[0].count() != 48 || list[1].count() != 48) begin
+    why = "two jobs of 48 candidates are needed";
+    return;
+  end
+  memory_for_bound();
+  reader_period = 300;
+  reader_batch  = 4;
+  run_jobs(list, 64, test_name);
+endtask
+
+// the second job waits until software frees ring space
+task test_ring_wait(output string why);
+  job_c list[$];
+  logic [31:0] status;
+  why = "";
+  list.push_back(noise_job(40, 40'h00_0020_0000, 21));
+  list.push_back(noise_job(16, 40'h00_0030_0000, 22));
+  memory_for_bound();
+  reader_hold = 1'b1;
+  fork
+    run_jobs(list, 48, test_name);
+    begin
+      while (jobs_done < 1 || jobs.size() < 2) @(posedge vif.clk);
+      wait_cycles(500);
+      reg_read(REG_STATUS, status);
+      if (status[4:0] != 5'b10001)
+        tb_error($sformatf("STATUS %08h with the second job short of ring room", status));
+      if (g_issued != 40) tb_error("second job wrote records with no ring room");
+      reader_hold = 1'b0;
+    end
+  join
+  if (jobs[1].room_cycle < 0 || jobs[1].done_cycle < jobs[1].room_cycle)
+    tb_error("second job finished before ring room was given");
+endtask
+
+// a read error on one CCE: its candidates get bus-error records, the rest are decoded
+task test_bus_error(output string why);
+  job_c list[$];
+  job_c job;
+  int cce;
+  logic [AXI_ADDR_W-1:0] lo;
+  int errored;
+  int decoded;
+  load_vectors(list, why);
+  if (why != "") return;
+  job = list[0];
+  cce = int'(job.cand[job.count()/2].first_cce);
+  lo  = (job.base + AXI_ADDR_W'(CCE_BYTES * cce + 32)) & ~AXI_ADDR_W'(15);
+  mem.add_read_error(lo, lo + 15, (seed % 2 == 0) ? SLVERR : DECERR);
+  mark_cce_errors(job, lo, lo + 15);
+  errored = 0;
+  decoded = 0;
+  foreach (job.cand[i]) begin
+    bit hit;
+    hit = 1'b0;
+    for (
+        int c = int'(job.cand[i].first_cce);
+        c < int'(job.cand[i].first_cce) + int'(job.cand[i].level);
+        c++
+    )
+    hit |= job.cce_error[c];
+    if (hit) errored++;
+    else if (cand_is_valid(job.cand[i])) decoded++;
+  end
+  $display("bus_error: read error on CCE %0d of job 0, %0d candidates hit, %0d decoded", cce,
+           errored, decoded);
+  if (errored == 0 || decoded == 0) begin
+    why = $sformatf("%s: CCE %0d leaves %0d candidates hit and %0d decoded", vec_path, cce, errored,
+                    decoded);
+    return;
+  end
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  if (mem.rd_err_beats == 0) tb_error("the errored beat was never fetched");
+  if (!jobs[0].exp_error) tb_error("job with a read error expects no ERROR");
+endtask
+
+// random jobs from a vector file with random memory, host and reader timing
+task test_random(output string why);
+  job_c list[$];
+  int unsigned r;
+  int largest;
+  load_vectors(list, why);
+  if (why != "") return;
+  r = seed * 32'd2654435761 + 32'd77;
+  mem.latency = int'(rand_range(r, 1, 100));
+  mem.set_low_pct(int'(rand_range(r, 0, 75)));
+  mem.low_pct[4] = int'(rand_range(r, 0, 75));
+  mem.b_delay = int'(rand_range(r, 0, 20));
+  host.configure(seed, int'(rand_range(r, 0, 3)));
+  reader_period = int'(rand_range(r, 1, 200));
+  reader_batch = int'(rand_range(r, 1, 16));
+  largest = 1;
+  foreach (list[k]) if (list[k].count() > largest) largest = list[k].count();
+  $display("random: latency %0d, ready low %0d%%, reader every %0d cycles by %0d", mem.latency,
+           mem.low_pct[0], reader_period, reader_batch);
+  run_jobs(list, int'(rand_range(r, largest, 128)), test_name);
+endtask
+
+// cycles from doorbell to done for the 36-candidate job
+task test_target36(output string why);
+  job_c list[$];
+  load_vectors(list, why);
+  if (why != "") return;
+  mem.latency = 40;
+  mem.set_low_pct(50);
+  mem.low_run_max = 0;
+  reader_period = 4;
+  reader_batch = 16;
+  run_jobs(list, 64, test_name);
+  measured_cycles = jobs[0].done_cycle - jobs[0].doorbell_cycle;
+  $display("MEASURE target36_cycles %0d", measured_cycles);
+  if (measured_cycles > 22_000)
+    $display("target36: %0d cycles, target 22000 missed", measured_cycles);
+endtask
+
+task run_decode_test(string name, output bit handled, output string why);
+  handled = 1'b1;
+  why = "";
+  reader_hold = 1'b0;
+  case (name)
+    "smoke", "levels", "ratematch", "equal_ke": test_vectors(CHECK_NONE, why);
+    "noise_only": test_vectors(CHECK_NO_FOUND, why);
+    "crc_fail": test_vectors(CHECK_ALL_NOT_FOUND, why);
+    "overlap": test_vectors(CHECK_DUPLICATE, why);
+    "jobs2": test_jobs2(why);
+    "ring_two48": test_ring_two48(why);
+    "ring_wait": test_ring_wait(why);
+    "bus_error": test_bus_error(why);
+    "target36": test_target36(why);
+    default: begin
+      if (name.len() > 7 && name.substr(0, 6) == "random_") test_random(why);
+      else handled = 1'b0;
+    end
+  endcase
+  if (handled && why == "" && errors == 0 && !REF_MODEL) why = "no reference model";
+endtask
