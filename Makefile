@@ -8,7 +8,7 @@ RTL_F := rtl/ht.f
 RTL := $(shell cat $(RTL_F))
 REF := dv/ref/ht_ref_pkg.sv
 TB_F := dv/tb/tb.f
-TB := $(shell cat $(TB_F) 2>/dev/null)
+TB := $(filter %.sv,$(shell cat $(TB_F) 2>/dev/null)) $(wildcard dv/tb/*.svh)
 CASES := $(wildcard dv/tests/cases/*.case)
 RANDOM_SEEDS := 1 2 3
 VECTORS := $(patsubst dv/tests/cases/%.case,$(BUILD)/vectors/%.vec,$(CASES)) \
@@ -80,9 +80,16 @@ $(BUILD)/unit_%/Vtb: dv/unit/tb_%.sv dv/unit/tb_%.f $(RTL) $(REF)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f $(RTL_F) $(REF) -f dv/unit/tb_$*.f \
 	  --top-module tb_$* -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(BUILD)/tests.txt: dv/tests/testlist.txt
+$(BUILD)/ref_tb/Vtb: dv/ref/tb_ref.sv dv/ref/tb_ref.f $(REF)
 	@mkdir -p $(@D)
-	@{ for u in $(UNITS); do \
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f dv/ref/tb_ref.f --top-module tb_ref -o Vtb \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
+	@mkdir -p $(@D)
+	@{ echo "ref.selftest $(BUILD)/ref_tb/Vtb +TEST=ref_selftest +VEC=$(BUILD)/vectors/smoke.vec"; \
+	   echo "ref.noise $(BUILD)/ref_tb/Vtb +TEST=ref_noise +VEC=$(BUILD)/vectors/smoke.vec"; \
+	   for u in $(UNITS); do \
 	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \
 	   for b in $(BUILDS); do \
@@ -91,7 +98,7 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt
 	     done; \
 	   done; } > $@
 
-sim: vectors $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(BUILD)/tests.txt
+sim: vectors $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(BUILD)/tests.txt
 	$(PYTHON) dv/run_tests.py --list $(BUILD)/tests.txt --logs $(BUILD)/logs --jobs $(JOBS)
 
 test: pytest sim
