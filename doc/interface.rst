@@ -325,7 +325,8 @@ order.
        or a last CCE above 255; not decoded
 
 Bus-error and config-error records carry zero in every field but status and
-candidate. A not-found record carries the metric of the pass it reports, which
+candidate. A duplicate record keeps the RNTI index, metric and abort flag of its own
+pass. A not-found record carries the metric of the pass it reports, which
 is the best path at an abort.
 
 Ring

@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the cycle, timing and storage budgets. Each fault
+that could be shown is listed with its failing case, its severity, the change
+made and the test or run that covers it. Test names are those of
+``dv/tests/testlist.txt`` (top level, run on both builds) and of the unit
+testbenches (``unit.*``). A row whose covering test is listed as a known issue
+says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 1
+     - Children that failed a CRC bit were dropped before the sort. Each parent
+       always keeps its matching child, so no pass ever aborts and a noise
+       candidate is reported with a random payload.
+     - wrong result
+     - The sort ignores the CRC. Survivors are checked afterwards, a path whose
+       RNTI mask empties is killed, its lane is refilled at the next fork, and
+       an empty list aborts the pass.
+     - ``unit.pmsort`` (whole passes with aborts), ``unit.sclcore``,
+       ``crc_fail`` and ``noise_only``, both known issues, see row 11
+   * - 2
+     - A table build was skipped when (K, E) matched the previous build, but
+       the next candidate reads the other bank. Two neighbouring candidates of
+       one size and level lose the DCI on the second.
+     - wrong result
+     - Each table bank carries its own (K, E) tag, cleared by reset, and a build
+       is skipped only when the bank about to be used carries the same tag.
+     - ``unit.frozen``, ``equal_ke``
+   * - 3
+     - Cache hits were not pinned. A second candidate on the same CCEs hits
+       entries that the prefetch for the next window refills while the
+       candidate is still being recovered.
+     - data corruption
+     - Every entry a candidate uses is pinned, hits included, by a fetch-stage
+       pin and a recovery-stage pin. An allocation onto an entry pinned for
+       another CCE waits.
+     - ``unit.ccecache``, ``overlap``
+   * - 4
+     - The next job reused a retired reorder slot while a late record of the
+       current job still compared against it, so a DCI was reported twice or
+       lost as a duplicate of another job's record.
+     - wrong result
+     - The next job writes no result until the previous job has retired its
+       last record.
+     - ``jobs2``
+   * - 5
+     - The ring room at job start ignored the records that a running job had
+       yet to write, so a second job could overwrite unread records.
+     - data corruption
+     - Room is counted against a reserve index advanced by the candidate count
+       at job start.
+     - ``ring_two48``
+   * - 6
+     - The read index was locked with the other ring registers while a job was
+       queued, so a job waiting for ring space could never start.
+     - hang
+     - Only base and size are locked. The read index is always writable, and a
+       value outside the span from the read index to the write index is
+       refused.
+     - ``ring_wait``, ``ring_regs``
+   * - 7
+     - A CRC abort alone stops a noise pass late, near two thirds of the
+       information bits, so the abort-depth target cannot be met.
+     - target missed
+     - A metric line ends a pass when the best metric crosses it, checked after
+       every leaf.
+     - not built, see the known issues
+   * - 8
+     - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
+       three stages at 1.74 ns.
+     - clock missed
+     - All-pairs rank network in three stages: metric update, 120 parallel
+       compares, win count and placement.
+     - ``unit.pmsort``, ``make synth``
+   * - 9
+     - A table bank with 96 CRC generator rows exceeded the 4,096-bit limit of
+       flop storage, and a single-port macro cannot deliver 16 rows a cycle.
+     - cannot be built
+     - The rows depend only on A - 1 - i and form one constant table shared by
+       both banks.
+     - ``unit.frozen``, ``make synth``
+   * - 10
+     - The metric test multiplied a job register by the depth, about 3 ns of
+       logic.
+     - clock missed
+     - The line is a running sum raised by the slope at every leaf.
+     - not built, see the known issues
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 11
+     - With the CRC checked after the sort and the list refilled at the next
+       fork, a path always survives every CRC bit, so any pass that reaches
+       the last leaf passes the full CRC. Noise and DCIs for other RNTIs are
+       reported found.
+     - wrong result
+     - Detection rests on the metric line, which also applies at the last
+       leaf. Until it is built and its default set, the fault stands.
+     - ``noise_only``, ``crc_fail``, ``ref.noise``, all known issues
+   * - 12
+     - Write, reserve and read indices counted modulo the ring size cannot tell
+       a full ring from an empty one, and a resize left indices outside the
+       new ring.
+     - data corruption or hang
+     - All ring indices count modulo twice the ring size, and a write of the
+       ring base or size clears them.
+     - ``ring_wrap``, ``ring_regs``
+   * - 13
+     - One metric line per list size cannot stop noise at level 4 in the frozen
+       prefix and keep a weak DCI at level 16.
+     - target missed
+     - The job carries a line per list size and per aggregation level.
+     - specified in the job words, line not built
+   * - 14
+     - The pruned sort assumed sorted parents, but frozen leaves change metrics
+       without a sort, so three children could claim one slot.
+     - wrong result
+     - Every pair of the 16 children is compared at every fork.
+     - ``unit.pmsort`` (paths 10 and 12, frozen leaf adding 20, fork on 5)
+   * - 15
+     - Job words that software did not rewrite came from an older job in the
+       same slot or from uninitialized RAM.
+     - wrong result
+     - The tail slot keeps a written flag per word. Unwritten line words read as
+       a line that never ends a pass, and the doorbell refuses a job with any
+       other required word unwritten.
+     - ``written_flags``, ``doorbell_checks``

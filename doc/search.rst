@@ -1,0 +1,198 @@
+Houting-SCL search unit
+=======================
+
+``ht_search`` takes the candidate list of a job from ``ht_bus``, decodes the
+candidates in window order through the loads, rate recovery, table build and
+decoding passes, and hands one record per candidate back to ``ht_bus`` in job
+order. Results enter a reorder store, where duplicates are found as the
+records retire. The unit also drives the clock enables of the path lanes, the
+PE groups and both LLR and table banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ht_search_order``
+     - two job tables, window order, configuration check, code parameters
+   * - ``ht_search_seq``
+     - load issue, cache job start, bank slots, recovery, build and pass
+       handoffs, result merge, clock enables
+   * - ``ht_search_ret``
+     - reorder store, compare table, retirement, duplicate check, records and
+       job statistics
+   * - ``ht_search_lowest``
+     - lowest set bit of a vector, searched in groups of eight
+   * - ``ht_search``
+     - wiring only
+
+Job tables
+----------
+
+The unit holds two job tables, each with 48 candidate words and the job
+header, so the words of the next job are taken while the current job is
+decoded. ``o_job_req`` is registered and is high while the table to be filled
+next is free. After ``i_job_start`` it stays high only when the other table is
+free as well. A table is freed when the results of all its candidates have
+entered the reorder store.
+
+Candidate order
+---------------
+
+The window of a candidate is ``first_cce[7:4]``. Each cycle the lowest window
+that still holds a pending candidate of the current job is found and
+registered. In the next cycle the pending candidates of that window form a
+match vector, and a priority encoder picks the one with the lowest index. The
+registered window lags the pending set by one cycle, so the last pick of a
+window is followed by one idle cycle. Windows are taken in increasing order and
+candidates in job order inside a window. The picks of a job end before those of
+the next job begin.
+
+A picked candidate passes four registered stages: word read, configuration
+check with ``K = A + 24``, the mother code size and the rate-matching mode. The
+last two use ``mother_n_log`` and ``rm_mode`` of the package with ``E = 108 L``
+as a constant of each level, so each stage holds one small compare. A candidate
+is a configuration error when any of the following holds, and it is then not
+decoded:
+
+* ``A`` is below 12 or above 96,
+* the level is not 1, 2, 4, 8 or 16,
+* ``A + 24`` is above ``108 L``,
+* ``first_cce + L - 1`` is above 255.
+
+Candidate pipeline
+------------------
+
+A decodable candidate waits in one register while its load is issued
+(``o_load_base`` from the job header, ``o_load_cce`` = first CCE,
+``o_load_count`` = ``L``). Ahead of the first load of every job that has a
+decodable candidate, ``o_cache_job_start`` is pulsed for one cycle, and that
+load is offered in the next cycle at the earliest. At most two loads are
+outstanding between their load handshake and the done handshake of their
+recovery, one in recovery and one waiting for a bank.
+
+A loaded candidate moves to the next bank slot when that slot is free. The two
+slots are used alternately, and slot ``b`` owns LLR bank ``b`` and table bank
+``b``. Recovery starts, build starts and passes are each issued in slot order,
+so recovery starts follow the load order. The recovery and the build of a slot
+are started independently, each as soon as the other unit is ready. A pass is
+issued when both have completed, the decoder is idle and the slot is next in
+order. Every pass runs at list size 8 with the list-8 line of the candidate's
+level. Only one pass is outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot event
+     - Condition
+   * - filled
+     - candidate loaded, slot free
+   * - recovery start (``o_rc_*``, bank ``b``)
+     - slot filled, earlier slots started
+   * - build start (``o_build_*``, bank ``b``)
+     - slot filled, earlier slots started
+   * - pass (``o_pass_*``, bank ``b``)
+     - recovery and build done, no bus error, decoder idle
+   * - bus-error record
+     - recovery and build done, recovery done with ``i_rc_done_error``
+   * - released
+     - result handshake of its pass, or bus-error record taken
+
+The done handshakes of recovery and build are always accepted
+(``o_rc_done_ready`` and ``o_build_done_ready`` are high from the second cycle
+after reset). A slot is released only after the result of its last pass, so a
+bank is never written while it is decoded.
+
+Results
+-------
+
+Configuration errors, bus errors and pass results are merged into one write of
+the reorder store, in that order of priority, at most one per cycle. A pass
+result is taken with ``o_result_ready``. A result of the next job is held where
+it is, at the decoder or in the pipeline, until the previous job has retired its
+last record, because the duplicate check of a late record still reads the
+earlier slots of its own job.
+
+A pass result gives a record with status found or not found, the RNTI index and
+payload when found, the metric of the result, and the abort flag set when the
+result reports a CRC abort or a line abort. The rerun flag is zero.
+
+Reorder store and retirement
+----------------------------
+
+The store is a 64 x 128 single-port RAM (``ht_ram_sp``) that holds one record
+per candidate index. Writes take the port first and delay a retirement read by
+one cycle. Beside the store, a compare table in flops keeps for every slot the
+found flag, the RNTI index, ``A``, the first and last CCE and a 24-bit payload
+signature, the XOR of the four 24-bit words of the payload.
+
+Records retire in job order. The record of the next index is read when its
+result has been written. Meanwhile its compare-table entry is compared in
+parallel with the entries of all earlier slots of the job, and a match vector
+marks the found slots with the same RNTI index, ``A`` and signature whose CCE
+range overlaps. When the record is found, the matching slots are read from the
+store in increasing index and their payloads compared in full. The first equal
+payload makes the record a duplicate, with bits 5:0 of the payload naming that
+candidate and every other payload bit zero. A duplicate keeps the RNTI index,
+metric and abort flag of its own pass, and its found flag in the compare table
+is cleared, so it is never compared against later records.
+
+A record that needs no full compare reaches ``o_rec_valid`` six cycles after its
+result is written, and records follow each other every five cycles. Each full
+compare adds four cycles, or three when it finds the duplicate. The output
+register lets the next record be read while ``i_rec_ready`` is low.
+``o_rec_last`` marks the last record of a job, and ``o_rec_stats`` carries the
+job statistics with it and is zero on other records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic
+     - Sum over the job
+   * - ``passes``
+     - decoding passes
+   * - ``reruns``
+     - passes rerun at list size 8, zero in this release
+   * - ``aborts``
+     - passes with a CRC abort or a line abort
+   * - ``depth``
+     - depth reported by the aborted passes
+
+Clock enables
+-------------
+
+All enables are registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Enable
+     - High
+   * - ``o_lane_gate_en[l]``
+     - lanes below the list size, from the cycle after the pass handshake
+       through the cycle of the result handshake
+   * - ``o_pe_gate_en``
+     - all four groups, in the same cycles as the lanes
+   * - ``o_llr_bank_gate_en[b]``
+     - from the cycle after the recovery start handshake for bank ``b`` through
+       the cycle after its done handshake
+   * - ``o_tab_bank_gate_en[b]``
+     - from the cycle after the build start handshake for bank ``b`` through
+       the cycle after its done handshake
+
+Build options
+-------------
+
+``ADAPTIVE_EN`` is accepted, but both values build the same search, which
+decodes every candidate once at list size 8.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. They cover stable valid and
+payload on the candidate stream and on the load, recovery, build, pass and
+record handshakes, recovery starts in load order, done and result handshakes
+only for work that was started, no recovery, build or pass on a bank in use, at
+most one result per candidate and only for the job being retired, records in
+job order, window order of the picks, and a job handed over only into a free
+table.

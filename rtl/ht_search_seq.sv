@@ -1,0 +1,499 @@
+module ht_search_seq
+  import ht_pkg::*;
+#(
+    // both settings build the same list-8 search until the adaptive list is added
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit ADAPTIVE_EN = ht_pkg::ADAPTIVE_EN_DEFAULT
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // candidates in window order
+    input  logic                i_cand_valid,
+    output logic                o_cand_ready,
+    input  logic                i_cand_tag,
+    input  logic                i_cand_first,
+    input  logic  [ CAND_W-1:0] i_cand_idx,
+    input  logic                i_cand_error,
+    input  code_t               i_cand_code,
+    input  logic  [        2:0] i_cand_level_idx,
+    input  logic  [LEVEL_W-1:0] i_cand_level,
+    input  logic  [  CCE_W-1:0] i_cand_cce,
+    input  logic  [  CCE_W-1:0] i_cand_last_cce,
+
+    // job tables
+    input job_hdr_t [1:0] i_hdr,
+
+    // loads, to the cache or straight to the fetch port
+    output logic                     o_cache_job_start,
+    output logic                     o_load_valid,
+    input  logic                     i_load_ready,
+    output logic [   AXI_ADDR_W-1:0] o_load_base,
+    output logic [        CCE_W-1:0] o_load_cce,
+    output logic [FETCH_COUNT_W-1:0] o_load_count,
+
+    // rate recovery
+    output logic  o_rc_valid,
+    input  logic  i_rc_ready,
+    output code_t o_rc_code,
+    output logic  o_rc_bank,
+    input  logic  i_rc_done_valid,
+    output logic  o_rc_done_ready,
+    input  logic  i_rc_done_error,
+
+    // table build
+    output logic  o_build_valid,
+    input  logic  i_build_ready,
+    output code_t o_build_code,
+    output logic  o_build_bank,
+    input  logic  i_build_done_valid,
+    output logic  o_build_done_ready,
+
+    // decoding passes
+    output logic         o_pass_valid,
+    input  logic         i_pass_ready,
+    output pass_cfg_t    o_pass_cfg,
+    input  logic         i_result_valid,
+    output logic         o_result_ready,
+    input  pass_result_t i_result,
+
+    // results to the reorder store, taken in the cycle they are offered
+    output logic                o_res_valid,
+    output logic                o_res_tag,
+    output record_t             o_res_rec,
+    output logic    [  A_W-1:0] o_res_a,
+    output logic    [CCE_W-1:0] o_res_cce,
+    output logic    [CCE_W-1:0] o_res_last_cce,
+    output logic    [      1:0] o_res_passes,
+    output logic                o_res_rerun,
+    output logic    [      1:0] o_res_aborts,
+    output logic    [    K_W:0] o_res_depth,
+    input  logic                i_ret_open,
+    input  logic                i_ret_tag,
+
+    // clock enables
+    output logic [LIST-1:0] o_lane_gate_en,
+    output logic [     3:0] o_pe_gate_en,
+    output logic [     1:0] o_llr_bank_gate_en,
+    output logic [     1:0] o_tab_bank_gate_en
+);
+
+  localparam int LEVEL_IDX_W = 3;
+  localparam int PE_GROUPS = 4;
+  localparam int LOADS_AHEAD = 2;
+  localparam logic [LIST-1:0] LANES_L2 = LIST'(2'b11);
+  localparam logic [LIST-1:0] LANES_L8 = '1;
+
+  // candidate waiting for its load and a bank
+  logic d_valid_r;
+  logic d_tag_r;
+  logic d_error_r;
+  logic d_loaded_r;
+  logic [CAND_W-1:0] d_idx_r;
+  code_t d_code_r;
+  logic [LEVEL_IDX_W-1:0] d_level_idx_r;
+  logic [LEVEL_W-1:0] d_level_r;
+  logic [CCE_W-1:0] d_cce_r;
+  logic [CCE_W-1:0] d_last_cce_r;
+  logic d_leave;
+  logic d_take;
+  logic inval_due_r;
+  logic cache_start_r;
+  logic load_hs;
+  logic [1:0] loads_out_r;
+
+  // bank slots, one candidate each
+  logic [1:0] s_valid_r;
+  logic [1:0] s_tag_r;
+  logic [1:0] s_rc_sent_r;
+  logic [1:0] s_rc_done_r;
+  logic [1:0] s_rc_error_r;
+  logic [1:0] s_build_sent_r;
+  logic [1:0] s_build_done_r;
+  logic [CAND_W-1:0] s_idx_r[2];
+  code_t s_code_r[2];
+  logic [LEVEL_IDX_W-1:0] s_level_idx_r[2];
+  logic [CCE_W-1:0] s_cce_r[2];
+  logic [CCE_W-1:0] s_last_cce_r[2];
+  logic fill_r;
+  logic rc_ptr_r;
+  logic rc_done_ptr_r;
+  logic build_ptr_r;
+  logic build_done_ptr_r;
+  logic pass_ptr_r;
+  logic done_ready_r;
+  logic rc_hs;
+  logic rc_done_hs;
+  logic build_hs;
+  logic build_done_hs;
+
+  // decoding pass
+  logic pass_valid_r;
+  logic pass_busy_r;
+  logic dec_bank_r;
+  pass_cfg_t pass_cfg_r;
+  logic pass_hs;
+  logic pass_launch;
+  logic slot_decodable;
+  logic slot_bus_error;
+  logic [LEVEL_IDX_W-1:0] pass_level_idx;
+  logic pass_tag;
+
+  // result sources
+  logic config_req;
+  logic bus_req;
+  logic result_open;
+  logic result_take;
+  logic result_aborted;
+
+  // clock enables
+  logic [LIST-1:0] lane_en_r;
+  logic [PE_GROUPS-1:0] pe_en_r;
+  logic [1:0] llr_en_r;
+  logic [1:0] tab_en_r;
+  logic [1:0] rc_done_seen_r;
+  logic [1:0] build_done_seen_r;
+
+  // handshakes
+  assign load_hs = o_load_valid && i_load_ready;
+  assign rc_hs = o_rc_valid && i_rc_ready;
+  assign rc_done_hs = i_rc_done_valid && done_ready_r;
+  assign build_hs = o_build_valid && i_build_ready;
+  assign build_done_hs = i_build_done_valid && done_ready_r;
+  assign pass_hs = o_pass_valid && i_pass_ready;
+
+  // result ports, in priority order: config error, bus error, pass result
+  assign config_req = d_valid_r && d_error_r && i_ret_open && d_tag_r == i_ret_tag;
+  assign slot_bus_error = s_valid_r[pass_ptr_r] && s_rc_done_r[pass_ptr_r]
+      && s_build_done_r[pass_ptr_r] && s_rc_error_r[pass_ptr_r];
+  assign bus_req = slot_bus_error && i_ret_open && s_tag_r[pass_ptr_r] == i_ret_tag;
+  assign result_open = pass_busy_r && i_ret_open && s_tag_r[dec_bank_r] == i_ret_tag;
+  assign o_result_ready = result_open && !config_req && !bus_req;
+  assign result_take = i_result_valid && o_result_ready;
+  assign result_aborted = i_result.crc_abort || i_result.line_abort;
+
+  // candidate intake; a loaded candidate moves on to a free bank slot
+  assign d_leave = d_valid_r && (d_error_r ? config_req : d_loaded_r && !s_valid_r[fill_r]);
+  assign o_cand_ready = !d_valid_r || d_leave;
+  assign d_take = i_cand_valid && o_cand_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+      d_loaded_r <= 1'b0;
+      inval_due_r <= 1'b0;
+      cache_start_r <= 1'b0;
+    end else begin
+      if (d_take) begin
+        d_valid_r  <= 1'b1;
+        d_loaded_r <= 1'b0;
+      end else if (d_leave) begin
+        d_valid_r <= 1'b0;
+      end else if (load_hs) begin
+        d_loaded_r <= 1'b1;
+      end
+
+      // the cache is cleared ahead of the first load of every job
+      cache_start_r <= d_valid_r && !d_error_r && inval_due_r && !cache_start_r;
+      if (d_take && i_cand_first) inval_due_r <= 1'b1;
+      else if (d_valid_r && !d_error_r && inval_due_r) inval_due_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_take) begin
+      d_tag_r <= i_cand_tag;
+      d_error_r <= i_cand_error;
+      d_idx_r <= i_cand_idx;
+      d_code_r <= i_cand_code;
+      d_level_idx_r <= i_cand_level_idx;
+      d_level_r <= i_cand_level;
+      d_cce_r <= i_cand_cce;
+      d_last_cce_r <= i_cand_last_cce;
+    end
+  end
+
+  // loads taken and not yet recovered, one in recovery and one waiting for a bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loads_out_r <= '0;
+    else loads_out_r <= loads_out_r + 2'(load_hs) - 2'(rc_done_hs);
+  end
+
+  assign o_cache_job_start = cache_start_r;
+  assign o_load_valid = d_valid_r && !d_error_r && !d_loaded_r && !inval_due_r && !cache_start_r
+      && loads_out_r != 2'(LOADS_AHEAD);
+  assign o_load_base = i_hdr[d_tag_r].llr_base;
+  assign o_load_cce = d_cce_r;
+  assign o_load_count = FETCH_COUNT_W'(d_level_r);
+
+  // slot control
+  assign slot_decodable = s_valid_r[pass_ptr_r] && s_rc_done_r[pass_ptr_r]
+      && s_build_done_r[pass_ptr_r] && !s_rc_error_r[pass_ptr_r];
+  assign pass_launch = !pass_valid_r && !pass_busy_r && slot_decodable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= '0;
+      s_rc_sent_r <= '0;
+      s_rc_done_r <= '0;
+      s_rc_error_r <= '0;
+      s_build_sent_r <= '0;
+      s_build_done_r <= '0;
+      fill_r <= 1'b0;
+      rc_ptr_r <= 1'b0;
+      rc_done_ptr_r <= 1'b0;
+      build_ptr_r <= 1'b0;
+      build_done_ptr_r <= 1'b0;
+      pass_ptr_r <= 1'b0;
+      pass_valid_r <= 1'b0;
+      pass_busy_r <= 1'b0;
+      dec_bank_r <= 1'b0;
+      done_ready_r <= 1'b0;
+    end else begin
+      done_ready_r <= 1'b1;
+
+      if (d_leave && !d_error_r) begin
+        s_valid_r[fill_r] <= 1'b1;
+        s_rc_sent_r[fill_r] <= 1'b0;
+        s_rc_done_r[fill_r] <= 1'b0;
+        s_rc_error_r[fill_r] <= 1'b0;
+        s_build_sent_r[fill_r] <= 1'b0;
+        s_build_done_r[fill_r] <= 1'b0;
+        fill_r <= !fill_r;
+      end
+
+      if (rc_hs) begin
+        s_rc_sent_r[rc_ptr_r] <= 1'b1;
+        rc_ptr_r <= !rc_ptr_r;
+      end
+      if (rc_done_hs) begin
+        s_rc_done_r[rc_done_ptr_r] <= 1'b1;
+        s_rc_error_r[rc_done_ptr_r] <= i_rc_done_error;
+        rc_done_ptr_r <= !rc_done_ptr_r;
+      end
+      if (build_hs) begin
+        s_build_sent_r[build_ptr_r] <= 1'b1;
+        build_ptr_r <= !build_ptr_r;
+      end
+      if (build_done_hs) begin
+        s_build_done_r[build_done_ptr_r] <= 1'b1;
+        build_done_ptr_r <= !build_done_ptr_r;
+      end
+
+      if (pass_launch) begin
+        pass_valid_r <= 1'b1;
+      end else if (pass_hs) begin
+        pass_valid_r <= 1'b0;
+        pass_busy_r  <= 1'b1;
+        dec_bank_r   <= pass_ptr_r;
+        pass_ptr_r   <= !pass_ptr_r;
+      end
+
+      // a bank is released after the result of its last pass, or after its bus error
+      if (result_take) begin
+        pass_busy_r <= 1'b0;
+        s_valid_r[dec_bank_r] <= 1'b0;
+      end
+      if (bus_req && !config_req) begin
+        s_valid_r[pass_ptr_r] <= 1'b0;
+        pass_ptr_r <= !pass_ptr_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_leave && !d_error_r) begin
+      s_tag_r[fill_r] <= d_tag_r;
+      s_idx_r[fill_r] <= d_idx_r;
+      s_code_r[fill_r] <= d_code_r;
+      s_level_idx_r[fill_r] <= d_level_idx_r;
+      s_cce_r[fill_r] <= d_cce_r;
+      s_last_cce_r[fill_r] <= d_last_cce_r;
+    end
+  end
+
+  // recovery and build of a slot go out in slot order, so in load order
+  assign o_rc_valid = s_valid_r[rc_ptr_r] && !s_rc_sent_r[rc_ptr_r];
+  assign o_rc_code = s_code_r[rc_ptr_r];
+  assign o_rc_bank = rc_ptr_r;
+  assign o_rc_done_ready = done_ready_r;
+
+  assign o_build_valid = s_valid_r[build_ptr_r] && !s_build_sent_r[build_ptr_r];
+  assign o_build_code = s_code_r[build_ptr_r];
+  assign o_build_bank = build_ptr_r;
+  assign o_build_done_ready = done_ready_r;
+
+  // pass set-up, every pass at list size 8 with the list-8 line of its level
+  assign pass_tag = s_tag_r[pass_ptr_r];
+  assign pass_level_idx = s_level_idx_r[pass_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (pass_launch) begin
+      pass_cfg_r <= '{
+          code: s_code_r[pass_ptr_r],
+          list8: 1'b1,
+          bank: pass_ptr_r,
+          rnti_count: i_hdr[pass_tag].rnti_count,
+          rnti: i_hdr[pass_tag].rnti,
+          line: i_hdr[pass_tag].line[1][pass_level_idx]
+      };
+    end
+  end
+
+  assign o_pass_valid = pass_valid_r;
+  assign o_pass_cfg   = pass_cfg_r;
+
+  // result to the store
+  always_comb begin
+    o_res_rec = '0;
+    o_res_passes = '0;
+    o_res_rerun = 1'b0;
+    o_res_aborts = '0;
+    o_res_depth = '0;
+    if (config_req) begin
+      o_res_tag = d_tag_r;
+      o_res_rec.status = ST_CONFIG_ERROR;
+      o_res_rec.cand = d_idx_r;
+      o_res_a = d_code_r.a;
+      o_res_cce = d_cce_r;
+      o_res_last_cce = d_last_cce_r;
+    end else if (bus_req) begin
+      o_res_tag = s_tag_r[pass_ptr_r];
+      o_res_rec.status = ST_BUS_ERROR;
+      o_res_rec.cand = s_idx_r[pass_ptr_r];
+      o_res_a = s_code_r[pass_ptr_r].a;
+      o_res_cce = s_cce_r[pass_ptr_r];
+      o_res_last_cce = s_last_cce_r[pass_ptr_r];
+    end else begin
+      o_res_tag = s_tag_r[dec_bank_r];
+      o_res_rec.status = i_result.found ? ST_FOUND : ST_NOT_FOUND;
+      o_res_rec.cand = s_idx_r[dec_bank_r];
+      o_res_rec.rnti_idx = i_result.found ? i_result.rnti_idx : '0;
+      o_res_rec.metric = i_result.metric;
+      o_res_rec.payload = i_result.found ? i_result.payload : '0;
+      o_res_rec.aborted = result_aborted;
+      o_res_a = s_code_r[dec_bank_r].a;
+      o_res_cce = s_cce_r[dec_bank_r];
+      o_res_last_cce = s_last_cce_r[dec_bank_r];
+      o_res_passes = 2'd1;
+      o_res_aborts = {1'b0, result_aborted};
+      o_res_depth = result_aborted ? {1'b0, i_result.depth} : '0;
+    end
+  end
+
+  assign o_res_valid = config_req || bus_req || result_take;
+
+  // clock enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_en_r <= '0;
+      pe_en_r <= '0;
+      llr_en_r <= '0;
+      tab_en_r <= '0;
+      rc_done_seen_r <= '0;
+      build_done_seen_r <= '0;
+    end else begin
+      if (pass_hs) begin
+        lane_en_r <= o_pass_cfg.list8 ? LANES_L8 : LANES_L2;
+        pe_en_r   <= '1;
+      end else if (result_take) begin
+        lane_en_r <= '0;
+        pe_en_r   <= '0;
+      end
+
+      for (int b = 0; b < 2; b++) begin
+        rc_done_seen_r[b] <= rc_done_hs && rc_done_ptr_r == 1'(b);
+        build_done_seen_r[b] <= build_done_hs && build_done_ptr_r == 1'(b);
+        llr_en_r[b] <= (rc_hs && rc_ptr_r == 1'(b)) || (llr_en_r[b] && !rc_done_seen_r[b]);
+        tab_en_r[b] <= (build_hs && build_ptr_r == 1'(b)) || (tab_en_r[b] && !build_done_seen_r[b]);
+      end
+    end
+  end
+
+  assign o_lane_gate_en = lane_en_r;
+  assign o_pe_gate_en = pe_en_r;
+  assign o_llr_bank_gate_en = llr_en_r;
+  assign o_tab_bank_gate_en = tab_en_r;
+
+`ifndef SYNTHESIS
+  logic load_wait_r;
+  logic [AXI_ADDR_W+CCE_W+FETCH_COUNT_W-1:0] load_past_r;
+  logic rc_wait_r;
+  logic [$bits(code_t):0] rc_past_r;
+  logic build_wait_r;
+  logic [$bits(code_t):0] build_past_r;
+  logic pass_wait_r;
+  pass_cfg_t pass_past_r;
+  logic [CAND_W-1:0] load_order_r[4];
+  logic [1:0] load_wr_r;
+  logic [1:0] load_rd_r;
+  logic [AXI_ADDR_W+CCE_W+FETCH_COUNT_W-1:0] load_port;
+  logic [$bits(code_t):0] rc_port;
+  logic [$bits(code_t):0] build_port;
+
+  // candidates loaded and not yet started in recovery
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_wr_r <= '0;
+      load_rd_r <= '0;
+    end else begin
+      if (load_hs) begin
+        load_order_r[load_wr_r] <= d_idx_r;
+        load_wr_r <= load_wr_r + 1'b1;
+      end
+      if (rc_hs) load_rd_r <= load_rd_r + 1'b1;
+    end
+  end
+
+  // payloads as offered in the previous cycle
+  always_ff @(posedge i_clk) begin
+    load_wait_r <= o_load_valid && !i_load_ready;
+    load_past_r <= load_port;
+    rc_wait_r <= o_rc_valid && !i_rc_ready;
+    rc_past_r <= rc_port;
+    build_wait_r <= o_build_valid && !i_build_ready;
+    build_past_r <= build_port;
+    pass_wait_r <= o_pass_valid && !i_pass_ready;
+    pass_past_r <= o_pass_cfg;
+  end
+
+  // recovery starts follow the loads one for one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rc_hs |-> load_rd_r != load_wr_r && load_order_r[load_rd_r] == s_idx_r[rc_ptr_r]);
+
+  // handshakes held until taken
+  assign load_port = {o_load_base, o_load_cce, o_load_count};
+  assign rc_port = {o_rc_code, o_rc_bank};
+  assign build_port = {o_build_code, o_build_bank};
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_wait_r |-> o_load_valid && load_port == load_past_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rc_wait_r |-> o_rc_valid && rc_port == rc_past_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      build_wait_r |-> o_build_valid && build_port == build_past_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_wait_r |-> o_pass_valid && o_pass_cfg == pass_past_r);
+
+  // done and result only for work that was started
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rc_done_valid |-> s_valid_r[rc_done_ptr_r] && s_rc_sent_r[rc_done_ptr_r]
+      && !s_rc_done_r[rc_done_ptr_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_build_done_valid |-> s_valid_r[build_done_ptr_r] && s_build_sent_r[build_done_ptr_r]
+      && !s_build_done_r[build_done_ptr_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> pass_busy_r);
+
+  // a bank is never written while it is decoded
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_busy_r |-> !llr_en_r[dec_bank_r] && !tab_en_r[dec_bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rc_valid && pass_busy_r |-> o_rc_bank != dec_bank_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_build_valid && pass_busy_r |-> o_build_bank != dec_bank_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid |-> !llr_en_r[o_pass_cfg.bank] && !tab_en_r[o_pass_cfg.bank]);
+`endif
+
+endmodule
