@@ -27,7 +27,8 @@ OPERATORS = [
     ("xor_to_xnor", r"\^", "~^"),
 ]
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|start|done|last|busy|count|full|empty|req)\b|_valid|_ready|_state")
-SKIP = re.compile(r"^\s*(//|input|output|import|module|endmodule|parameter|localparam|typedef|assert|assume|cover|\.|`|end|begin|else\s*begin|default:)")
+SKIP = re.compile(r"^\s*(//|input|output|import|module|endmodule|parameter|localparam|typedef|assert|assume|cover"
+                  r"|logic|wire|genvar|function|for\s*\(|\.|`|end|begin|else\s*begin|default:)")
 
 
 def candidates(files):
@@ -42,7 +43,7 @@ def candidates(files):
                 if "endif" in line:
                     in_assert = False
                 continue
-            if SKIP.match(line) or "property" in line or not line.strip():
+            if SKIP.match(line) or "property" in line or "i_rst_n" in line or not line.strip():
                 continue
             if not any(re.search(p, line.split("//")[0]) for _, p, _ in OPERATORS):
                 continue

@@ -34,7 +34,11 @@ def run(row, build):
     lines = target.read_text().split("\n")
     number = int(row["line"])
     if lines[number - 1].strip() != row["old"]:
-        return row["id"], "line gone"
+        # the line may have moved; take it only where its text is unique
+        matches = [i for i, line in enumerate(lines, 1) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
