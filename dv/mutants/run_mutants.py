@@ -84,7 +84,7 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     with open(args.table, newline="") as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
     active = [r for r in rows if r["ci"] == "yes"]
     waived = {r["id"]: r.get("waiver", "") for r in rows if r.get("waiver")}
     print(f"{len(rows)} mutants in the table, {len(active)} in this run (deliberate test bugs)")
