@@ -70,6 +70,9 @@ ring room and the end of the previous job to that response must stay within
 1,000 + 8,000 n whenever the memory keeps to the conditions of the job bound
 (latency 40, ready low at most one cycle in a row).
 
+The same monitor counts the reads of every 16-byte beat of the read port, from
+which the fetch-count test recovers the CCEs fetched.
+
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
 are known without decoding and the tests do not depend on the decoder.
@@ -103,6 +106,12 @@ the rules that span transfers. A failure ends the test with its message.
    * - A write response only after its address and last beat, read data only
        after its address, no ``EXOKAY``
      - both ports
+
+The checker also counts the cycles it samples out of reset, the read bursts it
+sees and the passes of ``ar_page_a``. The tests of the cache and of equal
+metrics require all three to be non-zero and the read bursts to equal those of
+the port monitor, and every job to have been held to the job bound, so neither
+check can be left out of these tests silently.
 
 A cycle watchdog (``+WATCHDOG``, default 3,000,000 cycles) ends a hung test as
 a failure.
@@ -258,6 +267,13 @@ the memory keeps to the conditions of the job bound.
      - ``SLVERR`` or ``DECERR`` on one beat inside a CCE of the middle
        candidate: its candidates get bus-error records, the others are
        decoded, ``ERROR`` is set.
+   * - ``equal_metrics``
+     - ``equal_metrics``
+     - No DCI and sigma 0 on candidates of every level with shortening,
+       puncturing and repetition, so every LLR is zero and every path metric
+       ties at every fork. Records must match the reference model, including
+       the metric and the path chosen among equals. The test fails if the
+       vector file carries a transmission, noise or fewer than three levels.
    * - ``random_1`` to ``random_3``
      - ``random_S`` from ``gen_vectors.py --random S``
      - Random jobs with random memory latency, backpressure, host gaps,
@@ -268,6 +284,53 @@ the memory keeps to the conditions of the job bound.
        low half the time. Prints ``MEASURE target36_cycles N``, the cycles from
        the doorbell's response to the last write response. A figure above
        22,000 is reported and does not fail the test.
+
+CCE fetch and cache tests
+-------------------------
+
+These tests run on both builds and state their expectation for each. A CCE
+counts as fetched once for every read of the beats that lie wholly inside it
+(every CCE has at least four such beats, and all of them must be read equally
+often). A beat shared by two CCEs must be read at least as often as either of
+them and at most as often as both together, and no beat outside the CORESET of
+a job may be read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Vectors
+     - Covers
+   * - ``cce_fetch_count``
+     - ``target36``
+     - With ``CACHE_EN`` = 1 every CCE of a decoded candidate is fetched exactly
+       once per job (42 for ``target36``) and no other CCE is fetched. With
+       ``CACHE_EN`` = 0 every decoded candidate fetches its own CCEs, so a CCE
+       is fetched once per candidate on it and the job total is the sum of
+       their levels (124). Candidates must be aligned to their level, or the
+       test fails. Memory as for the job bound.
+   * - ``cache_review``
+     - ``cache_review``
+     - Two or three payload sizes on the same level-16 CCEs followed by
+       candidates of the next window at levels 1, 4, 8 and 16, noiseless,
+       with the DCI on the first, the middle or the last size, and once with
+       the next window first in job order. The memory returns first data 4
+       cycles after the address and never holds a ready low, so the refill of
+       the next window follows the hits on the current one closely. Records
+       must match the reference model and every DCI must be found.
+   * - ``cached_bus_error``
+     - ``cached_bus_error``
+     - ``DECERR`` (``SLVERR`` for an even seed) on the second beat that lies
+       wholly inside CCE 8 of job 0, which candidates of levels 1, 2, 4, 8 and
+       16 use, one of them carrying a DCI. Exactly those five candidates get
+       bus-error records, the others (CCE 9, which shares a beat with CCE 8,
+       and CCE 24, 16 CCEs above it, included) are decoded as the reference
+       model says, and ``ERROR`` is read set. Job 1 repeats the candidates at
+       another base with no error and must have no bus-error record. With the
+       cache the error is kept for the CCE, so the errored beat is read exactly
+       once. Without it every candidate on CCE 8 reads the beat and gets the
+       error from its own fetch, so the beat is read five times and both
+       builds expect the same records.
 
 Cover points
 ------------
@@ -293,7 +356,7 @@ each one.
      - ``levels``, ``jobs2``, ``ring_two48``, random tests
    * - ``c_read_error``
      - an error response on a read beat
-     - ``bus_error``
+     - ``bus_error``, ``cached_bus_error``
    * - ``c_write_error``
      - an error response on a record burst
      - ``write_error``
@@ -317,7 +380,7 @@ each one.
      - random tests, ``overlap``, ``ring_two48``
    * - ``c_rec_bus_error``, ``c_rec_config_error``
      - a bus-error and a config-error record written
-     - ``bus_error``, bus tests
+     - ``bus_error``, ``cached_bus_error``, bus tests
    * - ``c_rec_rerun``
      - a record with the rerun flag
      - not reached yet

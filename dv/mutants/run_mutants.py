@@ -87,21 +87,36 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
     active = [r for r in rows if r["ci"] == "yes"]
     waived = {r["id"]: r.get("waiver", "") for r in rows if r.get("waiver")}
+    known = {}
+    known_path = ROOT / "dv/tests/known_issues.txt"
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            name, _, reason = line.split("#", 1)[0].strip().partition(" ")
+            if name.startswith("mutant."):
+                known[name.split(".", 1)[1]] = reason.strip()
     print(f"{len(rows)} mutants in the table, {len(active)} in this run (deliberate test bugs)")
     if not active:
         print("no mutant rows are enabled")
         return 1
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         results = list(pool.map(lambda r: run(r, build), active))
-    killed = survived = 0
+    killed = survived = listed = 0
     for mutant, outcome in results:
-        note = f" (waived: {waived[mutant]})" if mutant in waived and outcome != "killed" else ""
+        note = ""
+        if outcome != "killed" and mutant in waived:
+            note = f" (waived: {waived[mutant]})"
+        elif outcome != "killed" and mutant in known:
+            note = f" (known issue: {known[mutant]})"
         print(f"{mutant} {outcome}{note}")
         if outcome == "killed":
             killed += 1
-        elif mutant not in waived:
+        elif mutant in waived or mutant in known:
+            listed += 1
+        else:
             survived += 1
-    print(f"mutants: {killed} killed, {survived} not killed")
+        if outcome == "killed" and mutant in known:
+            print(f"note: {mutant} is killed but still listed as a known issue")
+    print(f"mutants: {killed} killed, {listed} not killed and listed, {survived} not killed and not listed")
     return 1 if survived else 0
 
 

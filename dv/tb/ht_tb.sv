@@ -152,9 +152,9 @@ module ht_tb
 
   always @(posedge clk) begin
     if (env != null)
-      env.monitor(axi_arvalid && axi_arready, axi_rvalid && axi_rready, axi_rresp, axi_rlast,
-                  axi_awvalid && axi_awready, axi_awaddr, axi_awlen, axi_bvalid && axi_bready,
-                  axi_bresp);
+      env.monitor(axi_arvalid && axi_arready, axi_araddr, axi_arlen, axi_rvalid && axi_rready,
+                  axi_rresp, axi_rlast, axi_awvalid && axi_awready, axi_awaddr, axi_awlen,
+                  axi_bvalid && axi_bready, axi_bresp);
   end
 
   // end of test: exactly one result line
@@ -185,6 +185,7 @@ module ht_tb
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 3_000_000;
     env = new(tbif);
     env.test_name = test_name;
+    env.cache_en = CACHE_EN;
     if (!$value$plusargs("VEC=%s", env.vec_path)) env.vec_path = "";
     env.seed = seed;
     env.rng  = seed * 32'h9E37_79B9 + 1;

@@ -140,6 +140,7 @@ module ht_tb_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> !crosses_page(
       o_axi_araddr, o_axi_arlen
   ))
+    checker_passes++;
   else tb_error($sformatf("read burst at %h len %0d crosses 4 KB", o_axi_araddr, o_axi_arlen));
 
   // axi4 write address and data
@@ -282,8 +283,11 @@ module ht_tb_check
       rd_beats = 0;
       rd_lens.delete();
     end else begin
+      checker_cycles++;
+
       // read bursts in flight
       if (ar_hs) begin
+        checker_reads++;
         reads_open++;
         rd_lens.push_back(int'(o_axi_arlen) + 1);
       end

@@ -184,6 +184,7 @@ package ht_tb_env_pkg;
     host_c host;
     mem_store_c mem;
     bit dump;
+    bit cache_en;
 
     // test settings
     string test_name;
@@ -217,6 +218,8 @@ package ht_tb_env_pkg;
     int write_errors_seen;
     int max_reads_open;
     int reads_open;
+    int beat_reads[logic [AXI_ADDR_W-1:0]];
+    int irq_error_seen;
     int bound_checked;
     bit bound_mode;
     int irq_rises;
@@ -746,6 +749,7 @@ package ht_tb_env_pkg;
       if (!may_error && status[IRQ_ERROR])
         tb_error($sformatf("IRQ_STATUS %08h: ERROR set with no job error", status));
       if (status[31:2] != 0) tb_error($sformatf("IRQ_STATUS %08h: reserved bits set", status));
+      if (status[IRQ_ERROR]) irq_error_seen++;
       prev_read_cycle = t_req;
       if (status[1:0] != 0) begin
         reg_write(REG_IRQ_STATUS, status, OKAY, 4'hF, "interrupt service");
@@ -805,8 +809,9 @@ package ht_tb_env_pkg;
     endtask
 
     // port monitor, called at every rising edge with the values sampled there
-    function void monitor(logic ar_hs, logic r_hs, logic [1:0] axi_rresp, logic axi_rlast,
-                          logic aw_hs, logic [AXI_ADDR_W-1:0] axi_awaddr,
+    function void monitor(logic ar_hs, logic [AXI_ADDR_W-1:0] axi_araddr,
+                          logic [AXI_LEN_W-1:0] axi_arlen, logic r_hs, logic [1:0] axi_rresp,
+                          logic axi_rlast, logic aw_hs, logic [AXI_ADDR_W-1:0] axi_awaddr,
                           logic [AXI_LEN_W-1:0] axi_awlen, logic b_hs, logic [1:0] axi_bresp);
       if (!vif.rst_n) begin
         aw_open.delete();
@@ -816,6 +821,12 @@ package ht_tb_env_pkg;
           reads_seen++;
           reads_open++;
           if (reads_open > max_reads_open) max_reads_open = reads_open;
+          for (int b = 0; b <= int'(axi_arlen); b++) begin
+            logic [AXI_ADDR_W-1:0] beat;
+            beat = axi_araddr + AXI_ADDR_W'(AXI_STRB_W * b);
+            if (beat_reads.exists(beat)) beat_reads[beat]++;
+            else beat_reads[beat] = 1;
+          end
         end
         if (r_hs) begin
           read_beats_seen++;
@@ -915,6 +926,8 @@ package ht_tb_env_pkg;
       found_seen = 0;
       dup_seen = 0;
       tx_checked = 0;
+      irq_error_seen = 0;
+      cache_en = 1'b0;
       last_done_cycle = -1;
       env_clear();
     endfunction
@@ -925,11 +938,14 @@ package ht_tb_env_pkg;
       if (handled) return;
       run_decode_test(name, handled, why);
       if (handled) return;
+      run_cache_test(name, handled, why);
+      if (handled) return;
       why = $sformatf("unknown test %s", name);
     endtask
 
     `include "ht_tb_bus_tests.svh"
     `include "ht_tb_decode_tests.svh"
+    `include "ht_tb_cache_tests.svh"
   endclass
 
 endpackage

@@ -34,6 +34,11 @@ package ht_tb_pkg;
   string first_error;
   int notes;
 
+  // activity of the protocol checker, so that a test can tell it was bound and running
+  int checker_cycles;
+  int checker_reads;
+  int checker_passes;
+
   function automatic void tb_error(string msg);
     if (errors == 0) first_error = msg;
     errors++;
