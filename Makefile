@@ -89,6 +89,7 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
 	@mkdir -p $(@D)
 	@{ echo "ref.selftest $(BUILD)/ref_tb/Vtb +TEST=ref_selftest +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   echo "ref.noise $(BUILD)/ref_tb/Vtb +TEST=ref_noise +VEC=$(BUILD)/vectors/smoke.vec"; \
+	   echo "ref.line $(BUILD)/ref_tb/Vtb +TEST=ref_line +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   for u in $(UNITS); do \
 	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \

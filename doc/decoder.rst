@@ -96,6 +96,24 @@ When the last leaf has been decided, the reported path is the live lane with the
 smallest (metric, lane), found for the lowest RNTI index left in its mask, with
 the payload bits ``a_j`` it decided.
 
+Metric line
+-----------
+
+Every pass carries a metric line taken from its job: the offset ``o`` and the
+slope ``s`` (in 1/256 per leaf) of the line word for the list size of the pass
+and the aggregation level of the candidate. After each leaf, once its metric
+update and, at an information leaf, its CRC check are done, the smallest metric
+``M`` of the live paths is compared with the line. With ``i`` leaves decided
+(``i`` from 1), the pass ends when ``256 M > 256 o + i s``. It is then not
+found with a line abort, reports ``M`` and has the depth of the information
+bits decided so far. A CRC abort at the same leaf takes precedence. The check
+applies at every leaf, the last included, so a pass that reaches the end with
+its best metric above the line is not found. The line word 0xFFFF0000
+(``o`` = 65535, ``s`` = 0) never ends a pass.
+
+Every candidate is decoded in one pass at list size 8 with the line for list
+size 8. The adaptive list, which decodes at list size 2 first, is not built.
+
 Retirement
 ----------
 

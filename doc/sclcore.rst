@@ -143,28 +143,87 @@ fetched as soon as the current one is taken, so table reads never stall a step.
    * - Result field
      - End of the tree
      - CRC abort
+     - Line abort
    * - found
      - ``i_final_found``
+     - 0
      - 0
    * - crc_abort
      - 0
      - 1
+     - 0
    * - line_abort
      - 0
      - 0
+     - 1
    * - rnti_idx
      - ``i_final_rnti_idx`` when found, else 0
+     - 0
      - 0
    * - metric
      - ``i_final_metric``
      - ``i_pm[0]`` after the fork
+     - ``M`` of the first leaf that crosses
    * - depth
      - ``i_depth`` of the last fork
      - ``i_depth``
+     - information bits decided up to that leaf
    * - payload
      - payload register of ``i_final_lane``, zero from bit A up, zero when not
        found
      - 0
+     - 0
+
+Metric line
+-----------
+
+Every leaf is checked against the line of ``i_pass_cfg.line`` once its metric
+update shows on ``i_pm``. For a frozen leaf this is the cycle after the update
+is issued. For an information leaf it is the cycle of the fork answer, in which
+``i_live`` no longer holds the paths that the CRC killed. A fork answer with
+``i_abort`` is not checked, because the CRC abort takes precedence.
+
+The check is pipelined over four cycles, starting at the cycle V in which the
+leaf's metrics show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - V
+     - dead lanes read as 65535, four pairwise minima, slope added to the
+       lower part of the bound
+   * - V + 1
+     - two minima, carry added to the upper part of the bound
+   * - V + 2
+     - smallest metric ``M``, both remaining minima compared with the bound
+   * - V + 3
+     - first crossing of the pass stops the walk
+
+The bound ``256 o + i s`` needs 26 bits. It is kept as a 16-bit lower part and
+a 10-bit upper part, loaded with ``256 o`` at the pass handshake and advanced by
+the slope at every check, and the carry of the lower part reaches the upper
+part one cycle later. Because ``256 M`` exceeds the bound exactly when ``M``
+exceeds the bound without its low eight bits, the compare is 16 bits wide and
+counts as crossed only while bits 25 and 24 of the bound are zero. Each check
+carries the depth of its leaf (``i_depth`` at a fork, else the depth of the last
+fork) and its ``M``, so the result names the first leaf that crosses even when
+later frozen leaves have been updated meanwhile.
+
+At the first crossing the sequencer is stopped. Steps already in the read and
+compute stages finish without issuing an update, and ``o_end`` is not sent.
+The result is registered as soon as the sorter is idle, which is in the same
+cycle when no update is in flight, one cycle later after a frozen-leaf update,
+and in the cycle of the answer when a fork is in flight. The answer of that
+fork is not applied. When ``o_end`` has already been sent, the core waits for
+``i_final_valid`` and reports the line abort in place of the final selection.
+
+Without anything in flight, ``o_result_valid`` rises four cycles after V. A
+fork answer arrives at least four cycles after the check of the leaf before it
+started, so that check has finished and a CRC abort never hides the crossing
+of an earlier leaf. A line that is never crossed, such as 0xFFFF0000, changes
+neither a result nor a cycle count.
 
 Clock gating
 ------------

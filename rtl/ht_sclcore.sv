@@ -40,10 +40,7 @@ module ht_sclcore
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen0,
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen1,
     output logic [ROLE_W-1:0]           o_upd_role,
-    // only lane 0 is read, for the metric of an abort
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  LIST-1:0][PM_W-1:0] i_pm,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // crc and selection
     output logic                            o_crc_start,
@@ -76,6 +73,11 @@ module ht_sclcore
 
   localparam int END_DELAY = 3;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(3);
+  localparam int LINE_LO_W = 16;
+  localparam int LINE_HI_W = 10;
+  localparam int LINE_FRAC_W = 8;
+  localparam int MIN_LEVEL1 = LIST / 2;
+  localparam int MIN_LEVEL2 = LIST / 4;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -102,10 +104,13 @@ module ht_sclcore
     return {x[LLR_W-1], mag};
   endfunction
 
+  function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
   // pass control
   state_e state_r;
-  // the metric line is not used before the adaptive list is built, and K, E and the
-  // rate-matching mode reach the decoder only through the tables
+  // K, E and the rate-matching mode reach the decoder only through the tables
   /* verilator lint_off UNUSEDSIGNAL */
   pass_cfg_t cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,6 +126,7 @@ module ht_sclcore
   logic fork_go;
   logic abort_go;
   logic final_go;
+  logic fork_answer;
 
   // sequencer
   logic step_valid;
@@ -191,11 +197,41 @@ module ht_sclcore
   logic result_valid_r;
   pass_result_t result_r;
 
+  // metric line check
+  logic plain_seen_r;
+  logic chk_in;
+  logic [K_W-1:0] chk_in_depth;
+  logic [LIST-1:0][PM_W-1:0] chk_in_pm;
+  logic chk1_valid_r;
+  logic [K_W-1:0] chk1_depth_r;
+  logic [MIN_LEVEL1-1:0][PM_W-1:0] chk1_min_r;
+  logic chk2_valid_r;
+  logic [K_W-1:0] chk2_depth_r;
+  logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
+  logic [LINE_LO_W-1:0] chk2_line_lo_r;
+  logic chk3_valid_r;
+  logic [K_W-1:0] chk3_depth_r;
+  logic [PM_W-1:0] chk3_metric_r;
+  logic chk3_cross_r;
+  logic [LINE_LO_W-1:0] line_lo_r;
+  logic line_carry_r;
+  logic [LINE_HI_W-1:0] line_hi_r;
+  logic [LINE_LO_W:0] line_lo_sum;
+  logic [PM_W-1:0] line_bound;
+  logic line_bound_over;
+  logic line_go;
+  logic line_hit_r;
+  logic line_stop;
+  logic line_done;
+  logic [PM_W-1:0] line_metric_r;
+  logic [K_W-1:0] line_depth_r;
+
   assign n_log = cfg_r.code.n_log;
   assign lane_on = active_r & live_r;
   assign pass_go = i_pass_valid && pass_ready_r;
-  assign fork_go = (state_r == S_RUN) && i_upd_valid && !i_abort;
-  assign abort_go = (state_r == S_RUN) && i_upd_valid && i_abort;
+  assign fork_answer = (state_r == S_RUN) && i_upd_valid;
+  assign fork_go = fork_answer && !i_abort && !line_stop;
+  assign abort_go = fork_answer && i_abort && !line_stop;
   assign final_go = (state_r == S_FINAL) && i_final_valid;
 
   // pass state
@@ -225,8 +261,9 @@ module ht_sclcore
           end
         end
         S_RUN: begin
-          if (abort_go) state_r <= S_RESULT;
-          else if ((fork_go && fork_last_r) || end_cnt_r == 2'd1) state_r <= S_FINAL;
+          if (abort_go || line_done) state_r <= S_RESULT;
+          else if ((fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop))
+            state_r <= S_FINAL;
           if (fork_go) live_r <= i_live;
         end
         S_FINAL: begin
@@ -248,7 +285,7 @@ module ht_sclcore
       .i_rst_n     (i_rst_n),
       .i_load      (pass_go),
       .i_n_log     (n_log),
-      .i_stop      (abort_go),
+      .i_stop      (abort_go || line_go),
       .o_frz_row   (o_frz_row),
       .i_frz_bits  (i_frz_bits),
       .o_role_idx  (o_role_idx),
@@ -260,7 +297,7 @@ module ht_sclcore
   );
 
   // issue stage: the step leaves when a fork it waits for is answered
-  assign step_go   = (state_r == S_RUN) && step_valid && (!step_wait || fork_go);
+  assign step_go   = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || fork_go);
   assign step_chan = (step.stage == STAGE_W'(n_log));
 
   always_comb begin
@@ -445,7 +482,7 @@ module ht_sclcore
       end_r <= 1'b0;
       depth_r <= '0;
     end else begin
-      upd_valid_r <= leaf_p2;
+      upd_valid_r <= leaf_p2 && !line_stop;
       if (leaf_p2) begin
         upd_fork_r <= !p2_frozen_r;
         upd_role_r <= dec_role_r;
@@ -460,12 +497,111 @@ module ht_sclcore
       if (upd_valid_r && upd_fork_r) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
-      if (frozen_dec && p2_last_r) end_cnt_r <= 2'(END_DELAY);
+      if (frozen_dec && p2_last_r && !line_stop) end_cnt_r <= 2'(END_DELAY);
       else if (end_cnt_r != '0) end_cnt_r <= end_cnt_r - 2'd1;
-      end_r <= (fork_go && fork_last_r) || (end_cnt_r == 2'd1);
+      end_r <= (fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop);
 
       if (pass_go) depth_r <= '0;
       else if (fork_go) depth_r <= i_depth;
+    end
+  end
+
+  // metric line, one check per leaf once its update shows on i_pm
+  assign chk_in = (state_r == S_RUN) && (plain_seen_r || (fork_answer && !i_abort));
+  assign chk_in_depth = plain_seen_r ? depth_r : i_depth;
+  always_comb begin
+    for (int l = 0; l < LIST; l++) chk_in_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
+  end
+
+  // 256 o + i s, the carry reaches the upper part one cycle after the add
+  assign line_lo_sum = {1'b0, line_lo_r} + {1'b0, cfg_r.line.slope};
+  assign line_bound = {
+    line_hi_r[LINE_LO_W-LINE_FRAC_W-1:0], chk2_line_lo_r[LINE_LO_W-1:LINE_FRAC_W]
+  };
+  assign line_bound_over = |line_hi_r[LINE_HI_W-1:LINE_LO_W-LINE_FRAC_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_lo_r <= '0;
+      line_carry_r <= 1'b0;
+      line_hi_r <= '0;
+    end else if (pass_go) begin
+      line_lo_r <= {i_pass_cfg.line.offset[LINE_FRAC_W-1:0], LINE_FRAC_W'(0)};
+      line_carry_r <= 1'b0;
+      line_hi_r <= LINE_HI_W'(i_pass_cfg.line.offset[PM_W-1:LINE_FRAC_W]);
+    end else begin
+      if (chk_in) line_lo_r <= line_lo_sum[LINE_LO_W-1:0];
+      line_carry_r <= chk_in && line_lo_sum[LINE_LO_W];
+      line_hi_r <= line_hi_r + LINE_HI_W'(line_carry_r);
+    end
+  end
+
+  // min tree, its last level also compares both halves with the line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plain_seen_r <= 1'b0;
+      chk1_valid_r <= 1'b0;
+      chk2_valid_r <= 1'b0;
+      chk3_valid_r <= 1'b0;
+    end else begin
+      plain_seen_r <= upd_valid_r && !upd_fork_r;
+      chk1_valid_r <= chk_in && !pass_go;
+      chk2_valid_r <= chk1_valid_r && !pass_go;
+      chk3_valid_r <= chk2_valid_r && !pass_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk1_depth_r <= '0;
+      chk1_min_r <= '0;
+      chk2_depth_r <= '0;
+      chk2_min_r <= '0;
+      chk2_line_lo_r <= '0;
+      chk3_depth_r <= '0;
+      chk3_metric_r <= '0;
+      chk3_cross_r <= 1'b0;
+    end else begin
+      if (chk_in) begin
+        chk1_depth_r <= chk_in_depth;
+        for (int j = 0; j < MIN_LEVEL1; j++) begin
+          chk1_min_r[j] <= pm_min(chk_in_pm[2*j], chk_in_pm[2*j+1]);
+        end
+      end
+      if (chk1_valid_r) begin
+        chk2_depth_r   <= chk1_depth_r;
+        chk2_line_lo_r <= line_lo_r;
+        for (int j = 0; j < MIN_LEVEL2; j++) begin
+          chk2_min_r[j] <= pm_min(chk1_min_r[2*j], chk1_min_r[2*j+1]);
+        end
+      end
+      if (chk2_valid_r) begin
+        chk3_depth_r <= chk2_depth_r;
+        chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
+        chk3_cross_r <= !line_bound_over && chk2_min_r[0] > line_bound
+            && chk2_min_r[1] > line_bound;
+      end
+    end
+  end
+
+  // the first crossing stops the walk, a fork in flight still completes
+  assign line_go = chk3_valid_r && chk3_cross_r && !line_hit_r
+      && (state_r == S_RUN || state_r == S_FINAL);
+  assign line_stop = line_go || line_hit_r;
+  assign line_done = (state_r == S_RUN) && line_stop && !upd_valid_r
+      && (!fork_wait_r || i_upd_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_hit_r <= 1'b0;
+      line_metric_r <= '0;
+      line_depth_r <= '0;
+    end else if (pass_go) begin
+      line_hit_r <= 1'b0;
+    end else if (line_go) begin
+      line_hit_r <= 1'b1;
+      line_metric_r <= chk3_metric_r;
+      line_depth_r <= chk3_depth_r;
     end
   end
 
@@ -484,6 +620,12 @@ module ht_sclcore
       result_r.crc_abort <= 1'b1;
       result_r.metric <= i_pm[0];
       result_r.depth <= i_depth;
+    end else if (line_done || (final_go && line_stop)) begin
+      result_valid_r <= 1'b1;
+      result_r <= '0;
+      result_r.line_abort <= 1'b1;
+      result_r.metric <= line_hit_r ? line_metric_r : chk3_metric_r;
+      result_r.depth <= line_hit_r ? line_depth_r : chk3_depth_r;
     end else if (final_go) begin
       result_valid_r <= 1'b1;
       result_r <= '0;
@@ -562,6 +704,69 @@ module ht_sclcore
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_bits_valid);
+
+  // metric line: a shadow of the rule in plain integers, carried along the check stages
+  localparam int LINE_W = LINE_HI_W + LINE_LO_W;
+  int unsigned chk_count_r;
+  logic [LINE_W-1:0] line_expect;
+  logic [PM_W-1:0] min_expect;
+  logic [2:0][LINE_W-1:0] line_expect_r;
+  logic [2:0][PM_W-1:0] min_expect_r;
+
+  always_comb begin
+    line_expect = LINE_W'(cfg_r.line.offset) * LINE_W'(256)
+        + LINE_W'(chk_count_r + 1) * LINE_W'(cfg_r.line.slope);
+    min_expect = PM_SAT;
+    for (int l = 0; l < LIST; l++) if (chk_in_pm[l] < min_expect) min_expect = chk_in_pm[l];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pass_go) chk_count_r <= 0;
+    else if (chk_in) chk_count_r <= chk_count_r + 1;
+    line_expect_r <= {line_expect_r[1:0], line_expect};
+    min_expect_r  <= {min_expect_r[1:0], min_expect};
+  end
+
+  a_line_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk2_valid_r |-> {line_hi_r, chk2_line_lo_r} == line_expect_r[1]);
+  a_line_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
+  a_line_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk3_valid_r |-> chk3_cross_r == ({2'b00, chk3_metric_r, 8'h00} > line_expect_r[2]));
+
+  // one check a cycle, in order, and every leaf before a fork is settled when it answers, so a
+  // crc abort never overtakes the crossing of an earlier leaf
+  a_line_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(plain_seen_r && i_upd_valid));
+  a_line_plain_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) plain_seen_r |-> state_r == S_RUN);
+  a_line_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> !chk1_valid_r && !chk2_valid_r && !chk3_valid_r);
+  a_line_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_in |-> chk_count_r < (32'd1 << n_log));
+
+  // after a crossing nothing new is issued and the pass ends once the sorter is idle
+  a_line_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_hit_r && state_r != S_IDLE |-> !o_upd_valid && !o_end);
+  a_line_walk_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_hit_r && state_r == S_RUN |-> !step_valid);
+  a_line_default :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_r.line == line_t'(LINE_DEFAULT) |-> !line_go);
+  a_line_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && o_result.line_abort |-> !o_result.found && !o_result.crc_abort
+          && o_result.rnti_idx == '0 && o_result.payload == '0);
+  a_result_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_RESULT |-> !i_upd_valid && !o_upd_valid && !o_end);
 `endif
 
 endmodule

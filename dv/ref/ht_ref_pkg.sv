@@ -267,8 +267,20 @@ package ht_ref_pkg;
     return r;
   endfunction
 
+  // 256 M > 256 o + i s, kept in 32 bits because the right side needs 26
+  function automatic bit ref_line_exceeded(line_t line, logic [15:0] metric, int leaves);
+    logic [31:0] lhs;
+    logic [31:0] rhs;
+    lhs = {8'd0, metric, 8'd0};
+    rhs = {8'd0, line.offset, 8'd0} + 32'(leaves) * {16'd0, line.slope};
+    return lhs > rhs;
+  endfunction
+
   function automatic pass_result_t ref_decode_pass(code_t code, logic signed [7:0] d[NMAX],
-                                                   bit list8, int rnti_count, logic [15:0] rnti[4]);
+                                                   bit list8, int rnti_count, logic [15:0] rnti[4],
+                                                   input line_t line = ht_pkg::LINE_DEFAULT);
+    // one copy for all callers, since Verilator inlines a function at every call by default
+    /*verilator no_inline_task*/
     pass_result_t result;
     int size = 1 << code.n_log;
     int n_log = int'(code.n_log);
@@ -414,6 +426,22 @@ package ht_ref_pkg;
         info++;
       end
 
+      // metric line on the live paths
+      begin
+        logic [15:0] best_pm;
+        best_pm = PM_SAT;
+        for (int lane = 0; lane < LIST; lane++) begin
+          if (live[lane] && pm[lane] < best_pm) best_pm = pm[lane];
+        end
+        if (ref_line_exceeded(line, best_pm, leaf + 1)) begin
+          result.found = 1'b0;
+          result.line_abort = 1'b1;
+          result.metric = best_pm;
+          result.depth = K_W'(info);
+          return result;
+        end
+      end
+
       // partial sums
       for (int lane = 0; lane < LIST; lane++) begin
         int stage;
@@ -510,7 +538,8 @@ package ht_ref_pkg;
             e_llr.push_back((i < llr.size()) ? llr[i] : 6'd0);
           end
           ref_recover(code, e_llr, d);
-          pass = ref_decode_pass(code, d, list8, job.rnti_count, job.rnti);
+          pass = ref_decode_pass(code, d, list8, job.rnti_count, job.rnti,
+                                 job.line[list8][level_index(cand.level)]);
           stats.passes++;
           if (pass.crc_abort || pass.line_abort) begin
             stats.aborts++;

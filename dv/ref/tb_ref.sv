@@ -23,6 +23,15 @@ module tb_ref;
     tx_t tx[$];
   } vec_job_t;
 
+  typedef line_t line_table_t[2][LEVELS];
+
+  // Lines at list size 8 for levels 1 to 16, offset 64 and slopes about halfway between the noisy
+  // DCIs and the pure noise that measure_lines prints. List size 2 is never decoded.
+  localparam line_table_t CHOSEN_LINES = '{
+      '{default: LINE_DEFAULT},
+      '{32'h0040_00A0, 32'h0040_00C0, 32'h0040_0120, 32'h0040_0180, 32'h0040_01C0}
+  };
+
   int failures = 0;
   string first_failure = "";
 
@@ -42,6 +51,19 @@ module tb_ref;
     for (int c = 0; c < CAND_MAX; c++) job.cand[c] = '0;
     for (int s = 0; s < 2; s++) for (int g = 0; g < 5; g++) job.line[s][g] = LINE_DEFAULT;
     return job;
+  endfunction
+
+  function automatic line_t make_line(int offset, int slope);
+    line_t line;
+    line.offset = 16'(offset);
+    line.slope  = 16'(slope);
+    return line;
+  endfunction
+
+  function automatic line_table_t same_lines(line_t line);
+    line_table_t lines;
+    for (int s = 0; s < 2; s++) for (int g = 0; g < LEVELS; g++) lines[s][g] = line;
+    return lines;
   endfunction
 
   function automatic cand_word_t make_cand(int first, int level, int a);
@@ -404,6 +426,22 @@ module tb_ref;
     end
   endfunction
 
+  // recovered llrs of one candidate from its coreset
+  function automatic code_t cand_input(cand_word_t cand, logic [5:0] llr[$],
+                                       output logic signed [7:0] d[NMAX]);
+    code_t code;
+    logic [5:0] e_llr[$];
+    int first = int'(cand.first_cce);
+    int level = int'(cand.level);
+    code = ref_code(int'(cand.a), level);
+    e_llr.delete();
+    for (int i = first * CCE_LLRS; i < (first + level) * CCE_LLRS; i++) begin
+      e_llr.push_back((i < llr.size()) ? llr[i] : 6'd0);
+    end
+    ref_recover(code, e_llr, d);
+    return code;
+  endfunction
+
   function automatic int rnti_index(ref_job_t job, logic [15:0] rnti);
     for (int r = 0; r < job.rnti_count; r++) if (job.rnti[r] == rnti) return r;
     return -1;
@@ -500,7 +538,7 @@ module tb_ref;
     end
   endtask
 
-  task automatic test_vectors(string path);
+  task automatic test_vectors(string path, line_table_t lines);
     vec_job_t jobs[$];
     bit cce_error[256];
     int found = 0;
@@ -518,6 +556,7 @@ module tb_ref;
       vec_job_t vj = jobs[j];
       vec_job_t big;
       string name = $sformatf("job %0d", j);
+      vj.job.line = lines;
       plant(vj, llr);
       ref_decode_job(vj.job, llr, cce_error, rec);
       foreach (rec[c]) begin
@@ -587,7 +626,7 @@ module tb_ref;
     for (int i = 0; i < 32 * CCE_LLRS; i++) llr.push_back(quantize(8.0 * normal()));
   endfunction
 
-  task automatic test_noise(bit expect_no_detection);
+  task automatic test_noise(bit expect_no_detection, line_table_t lines);
     ref_job_t job;
     logic [5:0] llr[$];
     bit cce_error[256];
@@ -595,12 +634,29 @@ module tb_ref;
     job_stats_t stats;
     int k_sum;
     int found = 0;
+    int line_aborts = 0;
+    int crc_aborts = 0;
+    int depth_sum = 0;
     noise_job(job, llr, k_sum);
+    job.line = lines;
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
     ref_decode_job(job, llr, cce_error, rec);
     stats = ref_last_stats();
     check(rec.size() == CAND_MAX, "noise job record count");
     for (int c = 0; c < CAND_MAX - 4; c++) begin
+      pass_result_t pass;
+      logic signed [7:0] d[NMAX];
+      code_t code;
+      code = cand_input(job.cand[c], llr, d);
+      pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                             lines[1][level_index(job.cand[c].level)]);
+      line_aborts += int'(pass.line_abort);
+      crc_aborts += int'(pass.crc_abort);
+      if (pass.line_abort || pass.crc_abort) depth_sum += int'(pass.depth);
+      check(
+          !(pass.line_abort && pass.crc_abort) && pass.found == (rec[c].status == ST_FOUND) &&
+              pass.metric == rec[c].metric,
+          $sformatf("noise candidate %0d against its pass", c));
       if (rec[c].status == ST_FOUND) begin
         found++;
         check(
@@ -623,10 +679,430 @@ module tb_ref;
     check(
         stats.passes == CAND_MAX - 4 && stats.aborts == 32'(CAND_MAX - 4 - found) && stats.reruns == 0,
         "noise job pass counts");
-    check(stats.depth < 32'(k_sum) && (stats.aborts == 0) == (stats.depth == 0), "noise job depth");
-    $display("noise job: %0d of %0d candidates found, %0d aborted passes, depth %0d", found,
-             CAND_MAX - 4, stats.aborts, stats.depth);
+    check(
+        stats.aborts == 32'(line_aborts + crc_aborts) && stats.depth == 32'(depth_sum) &&
+            stats.depth < 32'(k_sum),
+        "noise job depth");
+    $display(
+        "noise job: %0d of %0d candidates found, %0d aborted passes (%0d on the line), depth %0d",
+        found, CAND_MAX - 4, stats.aborts, line_aborts, stats.depth);
     if (expect_no_detection) check(found == 0, $sformatf("%0d noise candidates found", found));
+  endtask
+
+  function automatic int ones(int x);
+    int count = 0;
+    for (int b = 0; b < NMAX_LOG; b++) count += (x >> b) & 1;
+    return count;
+  endfunction
+
+  function automatic string pass_str(pass_result_t pass);
+    return $sformatf(
+        "found %0d crc %0d line %0d metric %0d depth %0d",
+        pass.found,
+        pass.crc_abort,
+        pass.line_abort,
+        pass.metric,
+        pass.depth
+    );
+  endfunction
+
+  // The channel carries u with a single one on a frozen leaf. Before that leaf the all-zero path
+  // is the sent one with metric 0, and at the leaf it takes |llr| = c 2^ones(leaf). A path that
+  // left it at an earlier information leaf already carries at least as much, provided each such
+  // leaf has at least as many ones.
+  task automatic test_line_leaf();
+    code_t code;
+    bit frozen[NMAX];
+    int role[K_MAX];
+    node_class_e cls[2*NMAX];
+    logic signed [7:0] d[NMAX];
+    logic [15:0] rnti[4];
+    int size;
+    int leaf = -1;
+    int depth = 0;
+    int min_ones = NMAX_LOG;
+    bit in_payload = 1'b1;
+    int magnitude = 33;
+    int metric;
+    int slope_edge;
+    pass_result_t expect_abort;
+
+    code = ref_code(40, 2);
+    size = 1 << code.n_log;
+    ref_tables(code, frozen, role, cls);
+    rnti = '{16'h4601, 16'h0, 16'h0, 16'h0};
+    for (int i = 0; i < size && leaf < 0; i++) begin
+      if (!frozen[i]) begin
+        if (ones(i) < min_ones) min_ones = ones(i);
+        if (role[depth] >= int'(code.a)) in_payload = 1'b0;
+        depth++;
+      end else if (ones(i) == 1 && depth >= 2 && min_ones >= 1 && in_payload) begin
+        leaf = i;
+      end
+    end
+    check(leaf >= 0, "line leaf: no frozen leaf fits the construction");
+    if (leaf < 0) return;
+
+    for (int j = 0; j < size; j++) d[j] = ((j & leaf) == j) ? 8'(-magnitude) : 8'(magnitude);
+    for (int j = size; j < NMAX; j++) d[j] = '0;
+    metric = 2 * magnitude;
+    expect_abort = '0;
+    expect_abort.line_abort = 1'b1;
+    expect_abort.metric = 16'(metric);
+    expect_abort.depth = K_W'(depth);
+    $display("line leaf: N %0d, frozen leaf %0d after %0d information leaves, metric %0d", size,
+             leaf, depth, metric);
+
+    // the first leaf above the offset, at both list sizes
+    for (int list8 = 0; list8 < 2; list8++) begin
+      pass_result_t pass;
+      pass = ref_decode_pass(code, d, list8[0], 1, rnti, make_line(10, 0));
+      check(pass == expect_abort, $sformatf(
+            "line leaf, offset 10, list8 %0d: %s", list8, pass_str(pass)));
+    end
+    begin
+      pass_result_t pass;
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric - 1, 0));
+      check(pass == expect_abort, $sformatf("line leaf, offset below: %s", pass_str(pass)));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric, 0));
+      check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
+            "line leaf, offset equal to the metric: %s", pass_str(pass)));
+    end
+
+    // slope only, where counting leaves from 0 instead of 1 would cross at the same leaf
+    slope_edge = (256 * metric + leaf) / (leaf + 1);
+    check(leaf * slope_edge < 256 * metric,
+          "line leaf: the slope edge does not tell the leaf count apart");
+    begin
+      pass_result_t pass;
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge - 1));
+      check(pass == expect_abort, $sformatf(
+            "line leaf, slope %0d: %s", slope_edge - 1, pass_str(pass)));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge));
+      check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
+            "line leaf, slope %0d: %s", slope_edge, pass_str(pass)));
+    end
+  endtask
+
+  // The smallest metric never falls, and a fork keeps it, so a pass that dies on the crc peaks at
+  // its reported metric. A line at that metric cannot end it first, and the crc abort stands even
+  // though no path is left to measure.
+  task automatic test_line_crc_first();
+    ref_job_t job;
+    logic [5:0] llr[$];
+    int k_sum;
+    int tested = 0;
+    noise_job(job, llr, k_sum);
+    for (int c = 0; c < CAND_MAX - 4; c++) begin
+      logic signed [7:0] d[NMAX];
+      code_t code;
+      pass_result_t pass;
+      pass_result_t at;
+      pass_result_t below;
+      code = cand_input(job.cand[c], llr, d);
+      pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti);
+      if (!pass.crc_abort || pass.metric == '0) continue;
+      tested++;
+      at =
+          ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, make_line(int'(pass.metric), 0));
+      check(at == pass, $sformatf(
+            "crc first, candidate %0d: line at its metric gave %s", c, pass_str(at)));
+      below = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                              make_line(int'(pass.metric) - 1, 0));
+      check(
+          below.line_abort && !below.crc_abort && !below.found && below.metric == pass.metric &&
+              below.depth < pass.depth && below.payload == '0 && below.rnti_idx == '0,
+          $sformatf("crc first, candidate %0d: line below its metric gave %s", c, pass_str(below)));
+    end
+    $display("crc first: %0d crc-aborted noise passes", tested);
+    check(tested > 0, "crc first: no noise pass ended on the crc");
+  endtask
+
+  // A noiseless DCI decoded for another RNTI keeps metric 0 until the first RNTI bit that differs.
+  // The sent path dies there, so the line sees the metric of the survivors at that very leaf. When
+  // only the RNTI bit of the last information leaf differs, the line ends the pass on that leaf
+  // with the metric that the pass reports found without a line.
+  task automatic test_line_after_kill(string path);
+    vec_job_t jobs[$];
+    logic [15:0] flips[2] = '{16'h0100, 16'h0001};
+    int tested = 0;
+    if (!read_vectors(path, jobs)) begin
+      check(1'b0, $sformatf("cannot read %s", path));
+      return;
+    end
+    foreach (jobs[j]) begin
+      logic [5:0] llr[$];
+      if (jobs[j].sigma != 0.0) continue;
+      plant(jobs[j], llr);
+      foreach (jobs[j].tx[t]) begin
+        tx_t tx = jobs[j].tx[t];
+        cand_word_t cand;
+        code_t code;
+        logic signed [7:0] d[NMAX];
+        bit frozen[NMAX];
+        int role[K_MAX];
+        node_class_e cls[2*NMAX];
+        cand = make_cand(tx.first, tx.level, tx.a);
+        if (!ref_cand_valid(cand)) continue;
+        code = cand_input(cand, llr, d);
+        ref_tables(code, frozen, role, cls);
+        foreach (flips[f]) begin
+          logic [15:0] other[4];
+          int kill = -1;
+          string name;
+          pass_result_t plain;
+          pass_result_t pass;
+          other = '{tx.rnti ^ flips[f], 16'h0, 16'h0, 16'h0};
+          for (int k = 0; k < int'(code.k) && kill < 0; k++) begin
+            int bit_idx = role[k] - tx.a - 8;
+            if (bit_idx >= 0 && tx.rnti[RNTI_W-1-bit_idx] != other[0][RNTI_W-1-bit_idx]) kill = k;
+          end
+          name = $sformatf("after kill, CCE %0d, RNTI %h, depth %0d expected", tx.first, other[0],
+                           kill + 1);
+          plain = ref_decode_pass(code, d, 1'b1, 1, other);
+          pass = ref_decode_pass(code, d, 1'b1, 1, other, make_line(0, 0));
+          tested++;
+          check(pass.line_abort && int'(pass.depth) == kill + 1 && pass.metric != '0, {
+                name, ": ", pass_str(pass)});
+          if (flips[f] == 16'h0001) begin
+            check(kill == int'(code.k) - 1 && plain.found && pass.metric == plain.metric, {
+                  name, ", last leaf: ", pass_str(pass), ", without a line ", pass_str(plain)});
+          end
+
+          // for the record, what the chosen line makes of a DCI to an RNTI outside the job
+          pass = ref_decode_pass(code, d, 1'b1, 1, other, CHOSEN_LINES[1][level_index(cand.level)]);
+          $display("other RNTI, level %0d A %0d, RNTI bit at depth %0d: %s", tx.level, tx.a,
+                   kill + 1, pass_str(pass));
+        end
+      end
+    end
+    check(tested > 0, "after kill: no noiseless tx in the vectors");
+  endtask
+
+  // the job hands each pass the line of its list size and level
+  task automatic test_line_select();
+    int levels[LEVELS] = '{1, 2, 4, 8, 16};
+    ref_job_t job;
+    logic [5:0] llr[$];
+    bit cce_error[256];
+    int k_sum;
+    int changed = 0;
+    noise_job(job, llr, k_sum);
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+    for (int list8 = 0; list8 < 2; list8++) begin
+      record_t plain[$];
+      record_t rec[$];
+      ref_job_t lined;
+      ref_decode_job(job, llr, cce_error, plain, list8[0]);
+
+      // a line of the other list size changes nothing
+      lined = job;
+      for (int g = 0; g < LEVELS; g++) lined.line[1-list8][g] = make_line(0, 0);
+      ref_decode_job(lined, llr, cce_error, rec, list8[0]);
+      check(rec == plain, $sformatf(
+            "line select, list8 %0d: the other list size's lines applied", list8));
+
+      for (int g = 0; g < LEVELS; g++) begin
+        lined = job;
+        lined.line[list8][g] = make_line(0, 0);
+        ref_decode_job(lined, llr, cce_error, rec, list8[0]);
+        foreach (rec[c]) begin
+          if (c < CAND_MAX - 4 && int'(job.cand[c].level) == levels[g]) begin
+            logic signed [7:0] d[NMAX];
+            code_t code;
+            pass_result_t pass;
+            code = cand_input(job.cand[c], llr, d);
+            pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, make_line(0, 0));
+            check(
+                rec[c].metric == pass.metric && (rec[c].status == ST_FOUND) == pass.found &&
+                    rec[c].aborted == (pass.crc_abort | pass.line_abort),
+                $sformatf("line select, list8 %0d: candidate %0d against its pass", list8, c));
+            if (rec[c] != plain[c]) changed++;
+          end else begin
+            check(rec[c] == plain[c], $sformatf(
+                  "line select, list8 %0d level %0d: candidate %0d changed", list8, levels[g], c));
+          end
+        end
+      end
+    end
+    check(changed > 0, "line select: no record changed by its line");
+  endtask
+
+  // explicit lines that never end a pass give what the default argument gives
+  function automatic int same_as_default(string name, ref_job_t job, logic [5:0] llr[$]);
+    line_t never[3];
+    int passes = 0;
+    never = '{LINE_DEFAULT, make_line(65535, 65535), make_line(0, 65535)};
+    for (int c = 0; c < job.cand_count; c++) begin
+      logic signed [7:0] d[NMAX];
+      code_t code;
+      if (!ref_cand_valid(job.cand[c])) continue;
+      code = cand_input(job.cand[c], llr, d);
+      for (int list8 = 0; list8 < 2; list8++) begin
+        pass_result_t plain;
+        plain = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti);
+        passes++;
+        foreach (never[n]) begin
+          pass_result_t pass;
+          pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, never[n]);
+          check(pass == plain && !pass.line_abort, $sformatf(
+                "%s candidate %0d, line %h, list8 %0d: %s", name, c, never[n], list8, pass_str(pass)
+                ));
+        end
+      end
+    end
+    return passes;
+  endfunction
+
+  task automatic test_line_default(string path);
+    vec_job_t jobs[$];
+    ref_job_t job;
+    logic [5:0] llr[$];
+    int k_sum;
+    int passes = 0;
+    if (!read_vectors(path, jobs)) begin
+      check(1'b0, $sformatf("cannot read %s", path));
+      return;
+    end
+    foreach (jobs[j]) begin
+      plant(jobs[j], llr);
+      passes += same_as_default($sformatf("job %0d", j), jobs[j].job, llr);
+    end
+    noise_job(job, llr, k_sum);
+    passes += same_as_default("noise job", job, llr);
+    $display("lines that never end a pass: %0d passes unchanged", passes);
+  endtask
+
+  function automatic bit line_ends(code_t code, logic signed [7:0] d[NMAX], ref_job_t job,
+                                   line_t line);
+    pass_result_t pass;
+    pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, line);
+    return pass.line_abort;
+  endfunction
+
+  // largest slope that still ends the pass at this offset, -1 when slope 0 does not
+  function automatic int reject_slope(code_t code, logic signed [7:0] d[NMAX], ref_job_t job,
+                                      int offset);
+    int low = 0;
+    int high = 65536;
+    if (!line_ends(code, d, job, make_line(offset, 0))) return -1;
+    while (high - low > 1) begin
+      int mid = (low + high) / 2;
+      if (line_ends(code, d, job, make_line(offset, mid))) low = mid;
+      else high = mid;
+    end
+    return low;
+  endfunction
+
+  localparam int NOISE_SEEDS = 10;
+  localparam int OFFSETS = 4;
+  localparam int OFFSET_STEPS[OFFSETS] = '{0, 32, 64, 96};
+
+  // Per level and offset, the largest slope that still ends every noise candidate found without a
+  // line, and the smallest slope that lets every DCI decoded under noise through. A line between
+  // the two keeps the DCIs and drops the noise.
+  task automatic measure_lines(string path);
+    int levels[LEVELS] = '{1, 2, 4, 8, 16};
+    ref_job_t job;
+    logic [5:0] llr[$];
+    int k_sum;
+    vec_job_t jobs[$];
+    real sigmas[3] = '{0.5, 0.7, 0.9};
+
+    noise_job(job, llr, k_sum);
+    for (int g = 0; g < LEVELS; g++) begin
+      int count = 0;
+      int found = 0;
+      int metric_min = 65535;
+      int metric_max = 0;
+      int slope_min[OFFSETS];
+      string text;
+      foreach (slope_min[o]) slope_min[o] = 65536;
+      for (int c = 0; c < CAND_MAX - 4; c++) begin
+        logic signed [7:0] d[NMAX];
+        code_t code;
+        pass_result_t pass;
+        if (int'(job.cand[c].level) != levels[g]) continue;
+        code = cand_input(job.cand[c], llr, d);
+        pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti);
+        count++;
+        if (!pass.found) continue;
+        found++;
+        if (int'(pass.metric) < metric_min) metric_min = int'(pass.metric);
+        if (int'(pass.metric) > metric_max) metric_max = int'(pass.metric);
+        foreach (OFFSET_STEPS[o]) begin
+          int slope = reject_slope(code, d, job, OFFSET_STEPS[o]);
+          if (slope < slope_min[o]) slope_min[o] = slope;
+        end
+      end
+      text = "rejected up to slope at offset";
+      foreach (OFFSET_STEPS[o]) begin
+        text = {text, $sformatf(" %0d: %0d", OFFSET_STEPS[o], slope_min[o])};
+      end
+      $display("noise level %0d: %0d of %0d found, metric %0d..%0d, %s", levels[g], found, count,
+               metric_min, metric_max, text);
+    end
+
+    if (!read_vectors(path, jobs)) begin
+      check(1'b0, $sformatf("cannot read %s", path));
+      return;
+    end
+    foreach (jobs[j]) begin
+      foreach (jobs[j].tx[t]) begin
+        tx_t tx = jobs[j].tx[t];
+        cand_word_t cand = make_cand(tx.first, tx.level, tx.a);
+        int rnti_idx = rnti_index(jobs[j].job, tx.rnti);
+        logic [A_MAX-1:0] payload;
+        line_t line;
+        if (!ref_cand_valid(cand) || rnti_idx < 0) continue;
+        line = CHOSEN_LINES[1][level_index(cand.level)];
+        payload = tx.payload & ((96'd1 << tx.a) - 96'd1);
+        foreach (sigmas[s]) begin
+          int count = 0;
+          int decoded = 0;
+          int metric_max = 0;
+          int slope_max[OFFSETS];
+          string text;
+          foreach (slope_max[o]) slope_max[o] = 0;
+          for (int seed = 1; seed <= NOISE_SEEDS; seed++) begin
+            vec_job_t vj = jobs[j];
+            logic signed [7:0] d[NMAX];
+            code_t code;
+            pass_result_t pass;
+            pass_result_t lined;
+            vj.sigma = sigmas[s];
+            vj.noise_seed = seed;
+            plant(vj, llr);
+            code = cand_input(cand, llr, d);
+            pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti);
+            count++;
+            if (!pass.found || pass.payload != payload || int'(pass.rnti_idx) != rnti_idx) continue;
+            decoded++;
+            lined = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti, line);
+            check(lined == pass, $sformatf(
+                  "dci on CCE %0d, sigma %.1f, seed %0d, chosen line: %s",
+                  tx.first,
+                  sigmas[s],
+                  seed,
+                  pass_str(
+                      lined
+                  )
+                  ));
+            if (int'(pass.metric) > metric_max) metric_max = int'(pass.metric);
+            foreach (OFFSET_STEPS[o]) begin
+              int slope = reject_slope(code, d, vj.job, OFFSET_STEPS[o]) + 1;
+              if (slope > slope_max[o]) slope_max[o] = slope;
+            end
+          end
+          text = "passed from slope at offset";
+          foreach (OFFSET_STEPS[o]) begin
+            text = {text, $sformatf(" %0d: %0d", OFFSET_STEPS[o], slope_max[o])};
+          end
+          $display("dci level %0d A %0d sigma %.1f: %0d of %0d decoded, metric up to %0d, %s",
+                   tx.level, tx.a, sigmas[s], decoded, count, metric_max, text);
+        end
+      end
+    end
   endtask
 
   initial begin
@@ -641,10 +1117,19 @@ module tb_ref;
       test_recover();
       test_tables();
       test_duplicates();
-      test_vectors(path);
-      test_noise(1'b0);
+      test_vectors(path, same_lines(LINE_DEFAULT));
+      test_noise(1'b0, same_lines(LINE_DEFAULT));
     end else if (test == "ref_noise") begin
-      test_noise(1'b1);
+      test_noise(1'b1, same_lines(LINE_DEFAULT));
+    end else if (test == "ref_line") begin
+      test_line_leaf();
+      test_line_crc_first();
+      test_line_after_kill(path);
+      test_line_select();
+      test_line_default(path);
+      measure_lines(path);
+      test_vectors(path, CHOSEN_LINES);
+      test_noise(1'b1, CHOSEN_LINES);
     end else begin
       check(1'b0, "unknown test");
     end

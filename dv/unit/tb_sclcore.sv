@@ -7,6 +7,7 @@ module tb_sclcore;
   localparam int SEED = 11;
   localparam int RANDOM_PASSES = 60;
   localparam int CYCLES_MAX = 3000;
+  localparam int LINE_PASSES = 160;
 
   // llr patterns of a pass
   typedef enum int {
@@ -98,6 +99,12 @@ module tb_sclcore;
   int abort_count;
   int parity_aborts;
   int rnti_aborts;
+  int line_aborts;
+  int line_full_depth;
+  int stop_fork_wait;
+  int stop_in_final;
+  int stop_end_wait;
+  pass_result_t last_expect;
   longint cycle;
   int max_cycles[2][NMAX_LOG+1];
   bit verbose;
@@ -353,8 +360,18 @@ module tb_sclcore;
     tab_a[!bank] = int'($urandom_range(12, 96));
   endtask
 
+  // line stops that race a fork in flight, the end of the tree or the final selection
+  always_ff @(posedge clk) begin
+    if (rst_n && u_dut.line_go) begin
+      if (u_dut.fork_wait_r || (u_dut.upd_valid_r && u_dut.upd_fork_r)) stop_fork_wait++;
+      if (u_dut.state_r == u_dut.S_FINAL) stop_in_final++;
+      if (u_dut.end_cnt_r != '0) stop_end_wait++;
+    end
+  end
+
   task automatic run_pass(code_t code, bit list8, int rnti_count, logic [15:0] rnti[4],
-                          logic signed [7:0] d[NMAX], bit bank, string tag);
+                          logic signed [7:0] d[NMAX], bit bank, string tag,
+                          input line_t line = line_t'(LINE_DEFAULT));
     pass_result_t expect_result;
     bit frozen[NMAX];
     int role[K_MAX];
@@ -365,7 +382,7 @@ module tb_sclcore;
 
     ref_tables(code, frozen, role, cls);
     load_bank(code, d, bank);
-    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti);
+    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line);
 
     @(negedge clk);
     pass_cfg = '0;
@@ -374,7 +391,7 @@ module tb_sclcore;
     pass_cfg.bank = bank;
     pass_cfg.rnti_count = 3'(rnti_count);
     for (int t = 0; t < RNTI_MAX; t++) pass_cfg.rnti[t] = rnti[t];
-    pass_cfg.line = {16'hffff, 16'h0000};
+    pass_cfg.line = line;
     pass_valid = 1'b1;
     if (verbose) $display("start %s", tag);
     while (!pass_ready) @(negedge clk);
@@ -395,16 +412,24 @@ module tb_sclcore;
       return;
     end
     if (result !== expect_result) begin
-      $display("ERROR %s: result found %0d abort %0d rnti %0d metric %0d depth %0d payload %h",
-               tag, result.found, result.crc_abort, result.rnti_idx, result.metric, result.depth,
-               result.payload);
-      $display("       expected found %0d abort %0d rnti %0d metric %0d depth %0d payload %h",
-               expect_result.found, expect_result.crc_abort, expect_result.rnti_idx,
-               expect_result.metric, expect_result.depth, expect_result.payload);
+      $display("ERROR %s: line %h", tag, line);
+      $display(
+          "       result found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
+          result.found, result.crc_abort, result.line_abort, result.rnti_idx, result.metric,
+          result.depth, result.payload);
+      $display(
+          "       expected found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
+          expect_result.found, expect_result.crc_abort, expect_result.line_abort,
+          expect_result.rnti_idx, expect_result.metric, expect_result.depth, expect_result.payload);
       errors++;
     end
     passes++;
+    last_expect = expect_result;
     if (expect_result.found) found_count++;
+    if (expect_result.line_abort) begin
+      line_aborts++;
+      if (expect_result.depth == code.k) line_full_depth++;
+    end
     if (expect_result.crc_abort) begin
       int j;
       abort_count++;
@@ -418,8 +443,8 @@ module tb_sclcore;
       errors++;
     end
     if (verbose) begin
-      $display("%s: %0d cycles, found %0d abort %0d depth %0d metric %0d", tag, cycles,
-               result.found, result.crc_abort, result.depth, result.metric);
+      $display("%s: %0d cycles, found %0d abort %0d line %0d depth %0d metric %0d", tag, cycles,
+               result.found, result.crc_abort, result.line_abort, result.depth, result.metric);
     end
 
     // result handshake after a random delay
@@ -462,6 +487,34 @@ module tb_sclcore;
     return code;
   endfunction
 
+  // line around the metric of the pass without a line, most of them cross somewhere
+  function automatic line_t pick_line(int shape, pass_result_t plain, code_t code);
+    line_t line;
+    int metric;
+    int leaves;
+    int steep;
+    metric = int'(plain.metric);
+    leaves = 1 << code.n_log;
+    steep  = (512 * metric / leaves > 65535) ? 65535 : 512 * metric / leaves;
+    line   = line_t'(LINE_DEFAULT);
+    unique case (shape)
+      1: line.offset = 16'($urandom_range(0, metric));
+      2: begin
+        line.offset = 16'($urandom_range(0, metric));
+        line.slope  = 16'($urandom_range(0, steep));
+      end
+      3: line.slope = 16'($urandom);
+      4: line = line_t'($urandom);
+      5: line.offset = (metric > 0) ? 16'(metric - 1) : '0;
+      6: begin
+        line.offset = '0;
+        line.slope  = (metric > 0) ? 16'((256 * metric - 1) / leaves) : '0;
+      end
+      default: ;
+    endcase
+    return line;
+  endfunction
+
   initial begin
     code_t codes[$];
     string names[$];
@@ -469,11 +522,13 @@ module tb_sclcore;
     logic [A_MAX-1:0] payload;
     logic signed [7:0] d[NMAX];
     int pass_idx;
+    int seed;
     int rnti_count;
     int tx;
     bit list8;
     errors = 0;
-    void'($urandom(SEED));
+    if (!$value$plusargs("SEED=%d", seed)) seed = SEED;
+    void'($urandom(seed));
     verbose = $test$plusargs("VERBOSE");
 
     passes = 0;
@@ -573,6 +628,67 @@ module tb_sclcore;
       repeat (2) @(posedge clk);
       #1 rst_n = 1'b1;
       run_pass(code, 1'b1, 1, rnti, d, 1'b1, "after reset");
+    end
+
+    // passes with a metric line
+    begin
+      int line_runs;
+      int line_found;
+      int line_crc;
+      int line_hits;
+      line_runs  = 0;
+      line_found = 0;
+      line_crc   = 0;
+      line_hits  = 0;
+      for (int idx = 0; idx < LINE_PASSES; idx++) begin
+        code_t code;
+        string name;
+        int level;
+        int a;
+        int shape;
+        llr_kind_e kind_e;
+        line_t line;
+        pass_result_t plain;
+        if ($urandom_range(0, 1) != 0) begin
+          int c;
+          c = int'($urandom_range(0, codes.size() - 1));
+          code = codes[c];
+          name = names[c];
+        end else begin
+          level = 1 << $urandom_range(0, 4);
+          a = int'($urandom_range(A_MIN, A_MAX));
+          if (a + CRC_W > CCE_LLRS * level) a = CCE_LLRS * level - CRC_W;
+          code = ref_code(a, level);
+          name = $sformatf("a%0d level%0d", a, level);
+        end
+        kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
+        list8 = bit'($urandom_range(0, 1));
+        rnti_count = int'($urandom_range(1, 4));
+        for (int t = 0; t < RNTI_MAX; t++) rnti[t] = 16'($urandom);
+        tx = int'($urandom_range(0, rnti_count - 1));
+        payload = {$urandom, $urandom, $urandom};
+        make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
+        plain = ref_decode_pass(code, d, list8, rnti_count, rnti);
+        shape = idx % 7;
+        line  = pick_line(shape, plain, code);
+        run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
+                 "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line);
+        line_runs++;
+        if (last_expect.found) line_found++;
+        if (last_expect.crc_abort) line_crc++;
+        if (last_expect.line_abort) line_hits++;
+      end
+      $display(
+          "line passes %0d: ended on the line %0d (at full depth %0d), crc aborts %0d, found %0d",
+          line_runs, line_hits, line_full_depth, line_crc, line_found);
+      $display(
+          "line stops with a fork in flight %0d, in the final selection %0d, before the end %0d",
+          stop_fork_wait, stop_in_final, stop_end_wait);
+      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0
+          || stop_in_final == 0) begin
+        $display("ERROR line coverage: a pass outcome or a stop case was never reached");
+        errors++;
+      end
     end
 
     $display("passes %0d, found %0d, aborts %0d (parity bit %0d, rnti bit %0d)", passes,
