@@ -1,13 +1,21 @@
 PROJECT_ROOT := $(abspath ..)
-WORK := $(PROJECT_ROOT)/build/syn
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-	WORK_HOME=$(WORK) PROJECT_ROOT=$(PROJECT_ROOT) NUM_CORES=$(shell nproc)
+TOP ?= ht_top
+WORK := $(PROJECT_ROOT)/build/$(if $(filter ht_top,$(TOP)),syn,syn_$(TOP))
 
-.PHONY: synth
+export TMPDIR := /tmp
 
-# synthesis and a timing report of the netlist before placement
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+	WORK_HOME=$(WORK) PROJECT_ROOT=$(PROJECT_ROOT) TOP=$(TOP) NUM_CORES=4
+
+.PHONY: synth clean
+
+# synthesis, then timing of the netlist before placement at the slow corner
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	TMPDIR=/tmp $(ORFS) synth
-	TMPDIR=/tmp PROJECT_ROOT=$(PROJECT_ROOT) WORK=$(WORK) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  sta -no_init -exit $(CURDIR)/synth_timing.tcl | tee $(WORK)/synth_timing.rpt
+	$(ORFS) synth
+	SYNTH_REPORT=$(WORK)/synth_report.txt SYNTH_PATHS=$(WORK)/synth_paths.txt \
+	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
+	@cat $(WORK)/synth_report.txt
+
+clean:
+	rm -rf $(WORK)

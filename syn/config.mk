@@ -1,16 +1,22 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ht_top
-export DESIGN_NICKNAME = houting_scl
+TOP ?= ht_top
+export DESIGN_NAME = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
-export VERILOG_DEFINES = -D SYNTHESIS
+
+# the define selects the ICG cell inside the flow's OPENROAD_CLKGATE model
+export VERILOG_DEFINES = -D OPENROAD_CLKGATE
 export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/ht.f))
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+# macros behind ht_ram_sp
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+	$(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 
 export CORNER = WC
 export CORNERS = WC BC

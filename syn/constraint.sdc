@@ -1,5 +1,3 @@
-current_design ht_top
-
 set clk_name core_clock
 set clk_port_name i_clk
 # 575 MHz, asap7 times in picoseconds
@@ -8,12 +6,8 @@ set clk_port [get_ports $clk_port_name]
 create_clock -name $clk_name -period $clk_period $clk_port
 
 # ports see 30 percent of the period outside the block at the slow corner and none at the fast one
-set non_clock_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
-set_input_delay -max [expr $clk_period * 0.3] -clock $clk_name $non_clock_inputs
+set non_clock_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * 0.3}] -clock $clk_name $non_clock_inputs
 set_input_delay -min 0 -clock $clk_name $non_clock_inputs
-set_output_delay -max [expr $clk_period * 0.3] -clock $clk_name [all_outputs]
+set_output_delay -max [expr {$clk_period * 0.3}] -clock $clk_name [all_outputs]
 set_output_delay -min 0 -clock $clk_name [all_outputs]
-
-# the reset is unbuffered before placement, so it is timed as a path from a register of the reset synchronizer outside the block
-set_input_delay -max [expr $clk_period * 0.3] -clock $clk_name [get_ports i_rst_n]
-set_input_delay -min 0 -clock $clk_name [get_ports i_rst_n]

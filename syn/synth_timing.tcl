@@ -1,13 +1,71 @@
-set platform $::env(PLATFORM_DIR)
-set work $::env(WORK)
-foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
-  read_liberty $lib
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# the reset net has no buffer tree until placement, so only data paths are timed here
+set_false_path -from [get_ports i_rst_n]
+
+group_path -name inputs -from [all_inputs -no_clocks]
+group_path -name outputs -to [all_outputs]
+
+# cell, flop and area counts
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+array set count {cells 0 flops 0 latches 0 gates 0 macros 0}
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr count(macros)
+    set macro_area [expr {$macro_area + $area}]
+    continue
+  }
+  incr count(cells)
+  set cell_area [expr {$cell_area + $area}]
+  switch -glob [$master getName] {
+    DFF* - SDF* - ASYNC_DFF* { incr count(flops) }
+    DHL* - DLL* { incr count(latches) }
+    ICG* { incr count(gates) }
+  }
 }
-read_liberty $platform/lib/NLDM/fakeram7_256x32.lib
-read_liberty $platform/lib/NLDM/fakeram_256x128.lib
-read_verilog $work/results/asap7/houting_scl/base/1_synth.v
-link_design ht_top
-read_sdc $::env(PROJECT_ROOT)/syn/constraint.sdc
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
-report_wns
-report_tns
+
+# setup at the slow corner
+set wns [sta::time_sta_ui [sta::worst_slack_cmd max]]
+set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
+set failing [sta::endpoint_violation_count max]
+
+proc group_slack {group} {
+  set ends [find_timing_paths -path_group $group -group_path_count 1 -path_delay max -scenes WC]
+  if {[llength $ends] == 0} {
+    return "none"
+  }
+  return [format %.1f [get_property [lindex $ends 0] slack]]
+}
+
+set report $::env(SYNTH_REPORT)
+set period [get_property [get_clocks core_clock] period]
+set out [open $report w]
+puts $out "$::env(DESIGN_NAME) at [format %.0f $period] ps, netlist before placement,\
+  slow corner, reset paths excluded"
+puts $out ""
+puts $out [format "%-30s %12d" "cells" $count(cells)]
+puts $out [format "%-30s %12d" "flip-flops" $count(flops)]
+puts $out [format "%-30s %12d" "latches" $count(latches)]
+puts $out [format "%-30s %12d" "clock gates" $count(gates)]
+puts $out [format "%-30s %12d" "macros" $count(macros)]
+puts $out [format "%-30s %12.1f" "cell area (um2)" $cell_area]
+puts $out [format "%-30s %12.1f" "macro area (um2)" $macro_area]
+puts $out [format "%-30s %12.1f" "worst slack (ps)" $wns]
+puts $out [format "%-30s %12s" "  register to register" [group_slack core_clock]]
+puts $out [format "%-30s %12s" "  from inputs" [group_slack inputs]]
+puts $out [format "%-30s %12s" "  to outputs" [group_slack outputs]]
+puts $out [format "%-30s %12.1f" "total negative slack (ps)" [expr {min($tns, 0.0)}]]
+puts $out [format "%-30s %12d" "failing endpoints" $failing]
+puts $out ""
+close $out
+report_checks -path_delay max -scenes WC -group_path_count 10 -format end >> $report
+
+# full paths of the worst endpoints
+report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout capacitance slew} \
+  -digits 1 > $::env(SYNTH_PATHS)
