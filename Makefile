@@ -24,7 +24,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --build-jobs $(JOBS) -CFLAGS -O1
 UNITS := frozen pmsort sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit mutants synth crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit mutants synth bler crosscheck clean
 
 all: lint elab test
 
@@ -90,6 +90,7 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
 	@{ echo "ref.selftest $(BUILD)/ref_tb/Vtb +TEST=ref_selftest +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   echo "ref.noise $(BUILD)/ref_tb/Vtb +TEST=ref_noise +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   echo "ref.line $(BUILD)/ref_tb/Vtb +TEST=ref_line +VEC=$(BUILD)/vectors/smoke.vec"; \
+	   echo "ref.crc_fail $(BUILD)/ref_tb/Vtb +TEST=ref_crc_fail +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   for u in $(UNITS); do \
 	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \
@@ -117,6 +118,10 @@ SIONNA_VENV := $(BUILD)/vectors/venv
 $(SIONNA_VENV)/bin/python:
 	$(PYTHON) -m venv $(SIONNA_VENV)
 	$(SIONNA_VENV)/bin/pip install -q sionna-no-rt==2.2.0 -r dv/vectors/requirements.txt
+
+# block error rate of the bit-exact model against a floating-point CA-SCL decoder
+bler:
+	$(PYTHON) dv/bler/bler.py --out $(BUILD)/bler
 
 crosscheck: $(SIONNA_VENV)/bin/python
 	SIONNA_PYTHON=$(abspath $(SIONNA_VENV)/bin/python) $(PYTHON) dv/vectors/compare_sionna.py
