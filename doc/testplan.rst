@@ -51,6 +51,7 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        agree with the model. Every DCI sent with sigma 0 to an RNTI of the job
        must be reported on its candidate, found with that RNTI index and
        payload, or as a duplicate of an earlier found record with both.
+       ``noise_line`` applies the same check to DCIs sent with noise.
    * - Interrupt service
      - ``env_c::service_irq``
      - Reads ``IRQ_STATUS`` when ``o_irq`` is high, checks ``DONE`` and
@@ -241,6 +242,15 @@ the memory keeps to the conditions of the job bound.
    * - ``noise_only``
      - ``noise_only``
      - Noise-only candidates: no found or duplicate record.
+   * - ``noise_line``
+     - ``noise_only``, then ``levels`` (``+VEC2``)
+     - The list-8 line words of every job are staged with offset 64 and
+       slopes 160, 192, 288, 384 and 448 for levels 1, 2, 4, 8 and 16, and the
+       list-2 words are left unwritten. Records must match the reference model
+       run with the same lines. Every noise record must be not found with the
+       abort flag set, and every DCI of ``levels`` must be found with its RNTI
+       index and payload although it was sent with noise. The statistics of
+       each job are checked after it.
    * - ``crc_fail``
      - ``crc_fail``
      - DCIs whose CRC fails for every RNTI of the job: every record not found.

@@ -318,6 +318,81 @@ task test_target36(output string why);
     $display("target36: %0d cycles, target 22000 missed", measured_cycles);
 endtask
 
+// lines at list size 8 for levels 1 to 16, measured with the reference model on the noise and
+// DCI candidates of the smoke and levels vectors
+function logic [31:0] chosen_line(int g);
+  logic [31:0] lines[LEVELS];
+  lines = '{32'h0040_00A0, 32'h0040_00C0, 32'h0040_0120, 32'h0040_0180, 32'h0040_01C0};
+  return lines[g];
+endfunction
+
+// only the list-8 words are staged, the list-2 words keep their default
+function void set_chosen_lines(job_c list[$]);
+  foreach (list[k]) begin
+    for (int g = 0; g < LEVELS; g++) begin
+      list[k].line[LEVELS+g] = chosen_line(g);
+      list[k].line_given[LEVELS+g] = 1'b1;
+    end
+  end
+endfunction
+
+// noise jobs, then DCI jobs, under the chosen lines
+task test_noise_line(output string why);
+  job_c noise[$];
+  job_c sent[$];
+  string sent_path;
+  int noise_records;
+  int tx_count;
+  int aborted;
+  load_vectors(noise, why);
+  if (why != "") return;
+  if (!$value$plusargs("VEC2=%s", sent_path)) begin
+    why = "no vector file of DCIs given (+VEC2)";
+    return;
+  end
+  if (!read_vectors(sent_path, sent, why)) return;
+  noise_records = 0;
+  foreach (noise[k]) begin
+    if (noise[k].tx.size() != 0) begin
+      why = $sformatf("%s: job %0d carries a DCI", vec_path, k);
+      return;
+    end
+    noise_records += noise[k].count();
+  end
+  tx_count = 0;
+  foreach (sent[k]) tx_count += sent[k].tx.size();
+  if (tx_count == 0) begin
+    why = $sformatf("%s: no DCI sent", sent_path);
+    return;
+  end
+  set_chosen_lines(noise);
+  set_chosen_lines(sent);
+  memory_for_bound();
+
+  // noise: every record not found and ended on the line
+  run_jobs(noise, 64, {test_name, " noise"});
+  aborted = 0;
+  foreach (act_rec[g]) begin
+    if (act_rec[g].status != ST_NOT_FOUND || !act_rec[g].aborted)
+      tb_error($sformatf("noise record %0d not ended on the line: %s", g, rec_str(act_rec[g])));
+    else aborted++;
+  end
+  if (aborted != noise_records)
+    tb_error($sformatf("%0d of %0d noise records read back aborted", aborted, noise_records));
+  $display("%s noise: %0d of %0d records aborted, STAT_ABORTS %0d STAT_DEPTH %0d", test_name,
+           aborted, noise_records, noise[noise.size()-1].exp_stats.aborts,
+           noise[noise.size()-1].exp_stats.depth);
+
+  // DCIs under noise: each still found with its payload
+  sent_noisy = 1'b1;
+  tx_checked = 0;
+  run_jobs(sent, 64, {test_name, " dci"});
+  if (tx_checked != tx_count)
+    tb_error($sformatf("%0d of %0d sent DCIs checked against their payload", tx_checked, tx_count));
+  $display("%s dci: %0d sent DCIs found, STAT_ABORTS %0d STAT_DEPTH %0d", test_name, tx_checked,
+           sent[sent.size()-1].exp_stats.aborts, sent[sent.size()-1].exp_stats.depth);
+endtask
+
 task run_decode_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -332,6 +407,7 @@ task run_decode_test(string name, output bit handled, output string why);
     "ring_wait": test_ring_wait(why);
     "bus_error": test_bus_error(why);
     "target36": test_target36(why);
+    "noise_line": test_noise_line(why);
     default: begin
       if (name.len() > 7 && name.substr(0, 6) == "random_") test_random(why);
       else handled = 1'b0;

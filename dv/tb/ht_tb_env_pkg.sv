@@ -228,6 +228,7 @@ package ht_tb_env_pkg;
     int found_seen;
     int dup_seen;
     int tx_checked;
+    bit sent_noisy;
     longint last_done_cycle;
 
     // reader and interrupt service settings
@@ -619,9 +620,10 @@ package ht_tb_env_pkg;
       end
     endfunction
 
-    // every noiseless dci of a job is reported with its own payload
+    // every noiseless dci of a job is reported with its own payload, noisy ones too when a test
+    // asks for it
     function void check_sent(job_c job, int k);
-      if (job.sigma != 0.0) return;
+      if (job.sigma != 0.0 && !sent_noisy) return;
       foreach (job.tx[t]) begin
         tx_c tx;
         int  idx;
@@ -926,6 +928,7 @@ package ht_tb_env_pkg;
       found_seen = 0;
       dup_seen = 0;
       tx_checked = 0;
+      sent_noisy = 1'b0;
       irq_error_seen = 0;
       cache_en = 1'b0;
       last_done_cycle = -1;
