@@ -62,17 +62,17 @@ its right child ``g(alpha_i, alpha_{i+m}, beta_l,i)``. Its decision is
 are visited in increasing index.
 
 The list holds up to ``Lmax`` paths (2 or 8) on numbered lanes. A pass starts
-with one live path on lane 0, with metric 0. Metrics are 16-bit unsigned and
+with one path on lane 0, with metric 0. Metrics are 16-bit unsigned and
 saturate at 65535. The penalty of deciding bit ``u`` on LLR ``lambda`` is
 ``|lambda|`` when ``u = 1`` and ``lambda > 0`` or ``u = 0`` and ``lambda < 0``,
 and zero otherwise.
 
-At a frozen leaf every live path decides 0 and adds its penalty.
+At a frozen leaf every path in the list decides 0 and adds its penalty.
 
-At the ``k``-th information leaf (``k`` from 0) every live lane ``p`` offers two
-children, ``u = 0`` and ``u = 1``, with index ``2p + u`` and metric the lane's
-metric plus the penalty. The ``min(Lmax, 2 * live)`` children with the
-smallest (metric, index) survive, and the child of rank ``r`` takes lane ``r``
+At the ``k``-th information leaf (``k`` from 0) every lane ``p`` that holds a
+path offers two children, ``u = 0`` and ``u = 1``, with index ``2p + u`` and
+metric the lane's metric plus the penalty. With ``n`` paths in the list, the
+``min(Lmax, 2n)`` children with the smallest (metric, index) survive, and the child of rank ``r`` takes lane ``r``
 with a copy of its parent's state. The selection ignores the CRC.
 
 The survivors then check the CRC. Each path carries a 24-bit syndrome, which
@@ -87,14 +87,16 @@ With ``j = Pi(k)``:
 * ``j >= A + 8``: each RNTI ``r`` stays in the mask only when the bit equals
   ``p_{j-A} ^ r_{15 - (j - A - 8)}``.
 
-A failed path and a path whose mask empties is killed and leaves the list, and
-its lane is refilled at the next information leaf. When no path is left, the
-pass aborts. Its depth is ``k + 1`` and it reports the metric of lane 0 as
-chosen at that leaf, before the kill.
+A path that fails a bit is marked failed by clearing its mask. It stays in the
+list, keeps competing in later forks, and its children inherit the empty mask.
+Failed paths are never refilled by children of the others, so the list evolves
+by metric alone and the CRC keeps its power to detect errors and noise. When
+every path in the list has failed, the pass aborts. Its depth is ``k + 1`` and
+it reports the metric of lane 0 as chosen at that leaf.
 
-When the last leaf has been decided, the reported path is the live lane with the
-smallest (metric, lane), found for the lowest RNTI index left in its mask, with
-the payload bits ``a_j`` it decided.
+When the last leaf has been decided, the reported path is the path with a
+non-empty mask and the smallest (metric, lane), found for the lowest RNTI index
+left in its mask, with the payload bits ``a_j`` it decided.
 
 Metric line
 -----------
@@ -103,7 +105,7 @@ Every pass carries a metric line taken from its job: the offset ``o`` and the
 slope ``s`` (in 1/256 per leaf) of the line word for the list size of the pass
 and the aggregation level of the candidate. After each leaf, once its metric
 update and, at an information leaf, its CRC check are done, the smallest metric
-``M`` of the live paths is compared with the line. With ``i`` leaves decided
+``M`` of the paths in the list, failed or not, is compared with the line. With ``i`` leaves decided
 (``i`` from 1), the pass ends when ``256 M > 256 o + i s``. It is then not
 found with a line abort, reports ``M`` and has the depth of the information
 bits decided so far. A CRC abort at the same leaf takes precedence. The check

@@ -31,7 +31,7 @@ Plan review
        RNTI mask empties is killed, its lane is refilled at the next fork, and
        an empty list aborts the pass.
      - ``unit.pmsort`` (whole passes with aborts), ``unit.sclcore``,
-       ``crc_fail`` and ``noise_only``, both known issues, see row 11
+       ``noise_only``, ``ref.noise``; see row 11
    * - 2
      - A table build was skipped when (K, E) matched the previous build, but
        the next candidate reads the other bank. Two neighbouring candidates of
@@ -78,7 +78,8 @@ Plan review
      - target missed
      - A metric line ends a pass when the best metric crosses it, checked after
        every leaf.
-     - not built, see the known issues
+     - ``unit.sclcore``, ``ref.line``, ``noise_line``; the abort-depth run and
+       the default lines are not done, see the known issues
    * - 8
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
@@ -98,7 +99,7 @@ Plan review
        logic.
      - clock missed
      - The line is a running sum raised by the slope at every leaf.
-     - not built, see the known issues
+     - ``unit.sclcore``, ``make synth``
 
 Second review
 -------------
@@ -113,14 +114,18 @@ Second review
      - Change
      - Covered by
    * - 11
-     - With the CRC checked after the sort and the list refilled at the next
-       fork, a path always survives every CRC bit, so any pass that reaches
-       the last leaf passes the full CRC. Noise and DCIs for other RNTIs are
-       reported found.
+     - With the CRC checked after the sort and failed paths replaced by
+       children of the others at the next fork, the list steers through every
+       CRC bit, so any pass that reaches the last leaf passes the full CRC.
+       Noise and DCIs for other RNTIs were reported found.
      - wrong result
-     - Detection rests on the metric line, which also applies at the last
-       leaf. Until it is built and its default set, the fault stands.
-     - ``noise_only``, ``crc_fail``, ``ref.noise``, all known issues
+     - A path that fails a CRC bit stays in the list with an empty RNTI mask
+       and keeps competing by metric, and its children inherit the empty mask.
+       The list evolves by metric alone, so the CRC keeps its power to detect,
+       and a pass aborts when every path has failed.
+     - ``noise_only``, ``ref.noise``, ``unit.pmsort``, ``unit.sclcore``;
+       ``crc_fail`` stays a known issue for an RNTI that differs from a job
+       RNTI only in its last bit
    * - 12
      - Write, reserve and read indices counted modulo the ring size cannot tell
        a full ring from an empty one, and a resize left indices outside the
@@ -134,7 +139,8 @@ Second review
        prefix and keep a weak DCI at level 16.
      - target missed
      - The job carries a line per list size and per aggregation level.
-     - specified in the job words, line not built
+     - ``ref.line`` (line selection by level); the list size 2 lines wait for
+       the adaptive list
    * - 14
      - The pruned sort assumed sorted parents, but frozen leaves change metrics
        without a sort, so three children could claim one slot.

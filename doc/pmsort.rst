@@ -3,10 +3,11 @@ Path metric sorter and CRC selector
 
 Two units keep the list of the decoder. ``ht_pmsort`` holds the path metric of
 every lane and chooses the survivors at each information leaf. ``ht_crcsel``
-follows the survivors with their CRC syndrome and RNTI mask, kills the paths
+follows the survivors with their CRC syndrome and RNTI mask, marks the paths
 that fail, and picks the reported path at the end of a pass. The selection
-never looks at the CRC, so a child is never dropped before the sort, and a path
-that fails a CRC bit leaves the list only after it has been selected.
+never looks at the CRC. A path that fails a CRC bit keeps its lane and keeps
+competing, so the list evolves by metric alone and a noise input cannot steer it
+through the CRC bits.
 
 Path metrics
 ------------
@@ -92,9 +93,14 @@ role ``j`` of the leaf.
        ``23 - (j - A)`` XOR bit ``15 - (j - A - 8)`` of RNTI ``t``
 
 Both checks use bit ``A + 23 - j`` of the syndrome and, for the RNTI, the same
-bit index of the RNTI, so one subtraction decodes the role for all lanes. A
-failed path has its mask cleared. A lane is live after the fork when it was
-selected and its mask is not empty.
+bit index of the RNTI, so one subtraction decodes the role for all lanes.
+
+A failed path has its mask cleared and stays in the list. Its children copy the
+empty mask, so a failed path never matches again within the pass. A lane is
+live after the fork when it was selected (``i_sel_live``), whether its path has
+failed or not, and it matches when it is live and its mask is not empty. The
+pass aborts when no live lane matches. The matching flags are registered next to
+the live flags, and the final selection reads them instead of the masks.
 
 .. list-table:: Answer to a fork, one cycle after ``i_sel_valid``
    :header-rows: 1
@@ -106,10 +112,11 @@ selected and its mask is not empty.
    * - ``o_upd_parent``, ``o_upd_bit``
      - copies of the selection
    * - ``o_live``
-     - registered live mask, used by the next fork and by ``i_live`` of the
-       sorter
+     - registered mask of the lanes that hold a path, equal to
+       ``i_sel_live`` of the fork and used by ``i_live`` of the sorter and of
+       the core
    * - ``o_abort``
-     - no lane is live
+     - no live lane matches, every path has failed
    * - ``o_depth``
      - information bits decided in the pass, this one included
 
@@ -117,9 +124,10 @@ Final selection
 ---------------
 
 An ``i_end`` pulse starts a two-cycle selection. The first cycle registers the
-28 pairwise compares of ``i_pm``, and the second picks the live lane that
-precedes every other live lane by (metric, lane). ``o_final_valid`` is pulsed
-two cycles after ``i_end``.
+28 pairwise compares of ``i_pm``, and the second picks the matching lane that
+precedes every other matching lane by (metric, lane). Failed paths are skipped
+even when their metric is smaller. ``o_final_valid`` is pulsed two cycles after
+``i_end``.
 
 .. list-table:: Final result
    :header-rows: 1
@@ -127,15 +135,18 @@ two cycles after ``i_end``.
    * - Output
      - Value
    * - ``o_final_found``
-     - any lane is live
+     - any lane matches
    * - ``o_final_lane``
-     - live lane with the smallest (metric, lane), lane 0 when none is live
+     - matching lane with the smallest (metric, lane), lane 0 when none
+       matches
    * - ``o_final_rnti_idx``
-     - lowest RNTI index left in the mask of that lane, 0 when none is live
+     - lowest RNTI index left in the mask of that lane, 0 when none matches
    * - ``o_final_metric``
      - metric of that lane
 
-``i_pm`` must not change between ``i_end`` and the final pulse.
+``i_pm`` must not change between ``i_end`` and the final pulse. A pass that
+reaches ``i_end`` without an abort always has a matching lane, because masks
+change only at forks.
 
 Node bits
 ---------
@@ -151,8 +162,19 @@ selection with ``ref_select`` of the reference model, at L = 8 and L = 2, with
 random, tied, equal and saturating penalties, equal metrics on all live lanes,
 random live masks and updates back to back. It runs the frozen-leaf case above
 in both list sizes and both LLR signs, and expects the survivors 12 and 17. In
-whole passes the CRC outcome, abort, depth and final selection are checked
-against a model that divides the decided payload by the CRC24C generator. One
-reset in the middle of a fork is applied, and its outputs are checked idle.
+whole passes the live lanes, abort, depth and final selection are checked
+against a model that divides the decided payload by the CRC24C generator and
+keeps failed paths in the list with an empty mask. The transmitted path is
+favoured on most leaves, and some passes end with a frozen leaf that penalizes
+only the transmitted path, so the final selection must skip failed paths with
+smaller metrics. The test fails when no pass is found, none aborts, no failed
+path is carried or no failed path is skipped. One reset in the middle of a fork
+is applied, and its outputs are checked idle.
+
 Assertions in both units check that no two lanes hold the same child, that a
-child metric is never below that of its parent, and the survivor count.
+child metric is never below that of its parent, and the survivor count. In
+``ht_crcsel`` they also check that ``o_live`` equals the selected lanes after a
+fork, that a child never holds an RNTI its parent had lost (so an empty mask
+stays empty), that the RNTIs of the whole list only shrink within a pass, that
+the matching flags agree with the masks, and that the final lane is the
+matching lane with the smallest (metric, lane) and the lowest RNTI of its mask.

@@ -180,8 +180,9 @@ Metric line
 Every leaf is checked against the line of ``i_pass_cfg.line`` once its metric
 update shows on ``i_pm``. For a frozen leaf this is the cycle after the update
 is issued. For an information leaf it is the cycle of the fork answer, in which
-``i_live`` no longer holds the paths that the CRC killed. A fork answer with
-``i_abort`` is not checked, because the CRC abort takes precedence.
+``i_live`` holds every path of the new list, failed ones included, as the line
+compares the smallest metric of all paths. A fork answer with ``i_abort`` is not
+checked, because the CRC abort takes precedence.
 
 The check is pipelined over four cycles, starting at the cycle V in which the
 leaf's metrics show.

@@ -65,9 +65,10 @@ module ht_crcsel
   logic [LIST-1:0][CRC_W-1:0] syndrome_r;
   logic [LIST-1:0][RNTI_MAX-1:0] mask_r;
   logic [LIST-1:0] live_r;
+  logic [LIST-1:0] match_r;
   logic [LIST-1:0][CRC_W-1:0] syndrome_nxt;
   logic [LIST-1:0][RNTI_MAX-1:0] mask_nxt;
-  logic [LIST-1:0] live_nxt;
+  logic [LIST-1:0] match_nxt;
 
   logic sel_fork;
   logic [POS_W-1:0] pos;
@@ -125,6 +126,7 @@ module ht_crcsel
   end
 
   // children take the parent state, then their own bit
+  // A failed path keeps its lane with an empty mask, and its children inherit that mask.
   always_comb begin
     for (int r = 0; r < LIST; r++) begin
       logic [CRC_W-1:0] parent_syndrome;
@@ -141,18 +143,21 @@ module ht_crcsel
 
       syndrome_nxt[r] = parent_syndrome ^ (is_payload && i_sel_bit[r] ? row : '0);
       mask_nxt[r] = parent_mask & keep;
-      live_nxt[r] = i_sel_live[r] && mask_nxt[r] != '0;
+      match_nxt[r] = i_sel_live[r] && mask_nxt[r] != '0;
     end
   end
 
-  // path state
+  // path state, live lanes hold a path and matching lanes still have an rnti
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r <= '0;
+      live_r  <= '0;
+      match_r <= '0;
     end else if (i_start) begin
-      live_r <= LIST'(1);
+      live_r  <= LIST'(1);
+      match_r <= LIST'(1);
     end else if (sel_fork) begin
-      live_r <= live_nxt;
+      live_r  <= i_sel_live;
+      match_r <= match_nxt;
     end
   end
 
@@ -182,7 +187,7 @@ module ht_crcsel
       end else if (sel_fork) begin
         upd_parent_r <= i_sel_parent;
         upd_bit_r <= i_sel_bit;
-        abort_r <= live_nxt == '0;
+        abort_r <= match_nxt == '0;
         depth_r <= depth_r + 1'b1;
       end
     end
@@ -211,18 +216,18 @@ module ht_crcsel
     if (i_end) first_r <= first;
   end
 
-  // stage 2: the live lane that precedes every other live lane
+  // stage 2: the matching lane that precedes every other matching lane
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      best[l] = live_r[l];
+      best[l] = match_r[l];
       for (int m = 0; m < LIST; m++) begin
-        if (m < l) best[l] &= !live_r[m] || !first_r[pair_index(m, l)];
-        else if (m > l) best[l] &= !live_r[m] || first_r[pair_index(l, m)];
+        if (m < l) best[l] &= !match_r[m] || !first_r[pair_index(m, l)];
+        else if (m > l) best[l] &= !match_r[m] || first_r[pair_index(l, m)];
       end
     end
 
-    // lane 0 when none is live
-    best_lane = live_r != '0 ? best : LIST'(1);
+    // lane 0 when none matches
+    best_lane = match_r != '0 ? best : LIST'(1);
     best_idx  = '0;
     best_pm   = '0;
     best_mask = '0;
@@ -248,9 +253,9 @@ module ht_crcsel
     end else begin
       final_valid_r <= end_r && !i_start;
       if (end_r) begin
-        final_found_r <= live_r != '0;
+        final_found_r <= match_r != '0;
         final_lane_r <= best_idx;
-        final_rnti_r <= live_r != '0 ? best_rnti : '0;
+        final_rnti_r <= match_r != '0 ? best_rnti : '0;
         final_pm_r <= best_pm;
       end
     end
@@ -264,38 +269,73 @@ module ht_crcsel
 
 `ifndef SYNTHESIS
   logic [LIST-1:0] selected_r;
+  logic [LIST-1:0][RNTI_MAX-1:0] parent_mask_r;
   logic [LIST-1:0][PM_W-1:0] end_pm_r;
   logic [LIST-1:0] has_rnti;
+  logic [RNTI_MAX-1:0] list_rntis;
+  logic [RNTI_MAX-1:0] list_rntis_r;
+  logic final_beaten;
+  logic [RNTI_MAX-1:0] final_mask;
 
   always_ff @(posedge i_clk) begin
-    if (sel_fork) selected_r <= i_sel_live;
+    if (sel_fork) begin
+      selected_r <= i_sel_live;
+      for (int r = 0; r < LIST; r++) parent_mask_r[r] <= mask_r[i_sel_parent[r]];
+    end
     if (i_end) end_pm_r <= i_pm;
+    list_rntis_r <= list_rntis;
   end
 
   always_comb begin
-    for (int l = 0; l < LIST; l++) has_rnti[l] = mask_r[l] != '0;
+    list_rntis = '0;
+    for (int l = 0; l < LIST; l++) begin
+      has_rnti[l] = mask_r[l] != '0;
+      list_rntis |= live_r[l] ? mask_r[l] : '0;
+    end
+
+    final_mask   = mask_r[o_final_lane];
+    final_beaten = end_pm_r[o_final_lane] != o_final_metric;
+    for (int l = 0; l < LIST; l++) begin
+      if (match_r[l] && (end_pm_r[l] < o_final_metric ||
+                         (end_pm_r[l] == o_final_metric && LIST_W'(l) < o_final_lane)))
+        final_beaten = 1'b1;
+    end
   end
 
   a_upd_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_fork |=> o_upd_valid);
 
-  a_abort_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_upd_valid |-> o_abort == (o_live == '0));
-
   a_live_selected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_upd_valid |-> (o_live & ~selected_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> o_live == selected_r);
 
-  a_live_has_rnti :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~has_rnti) == '0);
+  a_list_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> o_live[0]);
+
+  a_match_has_rnti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_r == (live_r & has_rnti));
+
+  a_abort_all_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid |-> o_abort == ((o_live & has_rnti) == '0));
+
+  // a child never holds an rnti its parent had lost, so an empty mask stays empty
+  for (genvar r = 0; r < LIST; r++) begin : g_mask_check
+    a_mask_inherited :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid && o_live[r] |-> (mask_r[r] & ~parent_mask_r[r]) == '0);
+  end
+
+  a_list_rntis_shrink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid |-> (list_rntis & ~list_rntis_r) == '0);
 
   a_rnti_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> i_rnti_count != '0 && i_rnti_count <= 3'(RNTI_MAX));
 
   a_start_one_path :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_live == LIST'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |=> o_live == LIST'(1) && match_r == LIST'(1));
 
   a_role_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_fork |-> pos <= pos_base_r);
@@ -308,13 +348,19 @@ module ht_crcsel
   a_final_pm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_r |-> i_pm == end_pm_r);
 
-  a_final_is_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_final_valid && o_final_found |-> o_live[o_final_lane]);
-
   a_final_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_final_valid |-> o_final_found == (o_live != '0));
+    o_final_valid |-> o_final_found == ((o_live & has_rnti) != '0));
+
+  a_final_best :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_final_valid && o_final_found |-> o_live[o_final_lane] && !final_beaten);
+
+  a_final_rnti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_final_valid && o_final_found |->
+      final_mask[o_final_rnti_idx] &&
+      (final_mask & RNTI_MAX'((1 << o_final_rnti_idx) - 1)) == '0);
 
   a_end_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_end && i_sel_valid));

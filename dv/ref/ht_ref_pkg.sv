@@ -209,7 +209,8 @@ package ht_ref_pkg;
     return sum[16] ? PM_SAT : sum[15:0];
   endfunction
 
-  // one fork: children ranked by (metric, index), rank r to lane r
+  // one fork: children ranked by (metric, index), rank r to lane r, live marking a lane that holds
+  // a path whether it failed the crc or not
   function automatic void ref_select(
       bit list8, logic [15:0] pm[8], bit live[8], logic [15:0] pen0[8], logic [15:0] pen1[8],
       output int parent[8], output bit u[8], output logic [15:0] new_pm[8], output bit new_live[8]);
@@ -244,11 +245,6 @@ package ht_ref_pkg;
         new_live[r] = 1'b1;
       end
     end
-  endfunction
-
-  function automatic bit ref_any(bit flags[LIST]);
-    foreach (flags[i]) if (flags[i]) return 1'b1;
-    return 1'b0;
   endfunction
 
   // crc rows and start value, computed apart from ht_pkg so the test can compare them
@@ -292,15 +288,17 @@ package ht_ref_pkg;
     logic [CRC_W-1:0] rows[A_MAX];
     logic [RNTI_MAX-1:0] all_rntis;
     int info;
+    bit passing;
 
-    // lane state, tree stage s at [2^s, 2^(s+1)) and beta holding left-child decisions
+    // lane state, tree stage s at [2^s, 2^(s+1)) and beta holding left-child decisions, a failed
+    // path keeps its lane with an empty mask
     logic signed [7:0] alpha[LIST][NMAX];
     bit beta[LIST][NMAX];
     logic [A_MAX-1:0] payload[LIST];
     logic [CRC_W-1:0] syndrome[LIST];
     logic [RNTI_MAX-1:0] mask[LIST];
     logic [15:0] pm[LIST];
-    bit live[LIST];
+    bit held[LIST];
     logic signed [7:0] leaf_llr[LIST];
     bit cur[NMAX];
 
@@ -315,7 +313,7 @@ package ht_ref_pkg;
     int parent[8];
     bit u[8];
     logic [15:0] new_pm[8];
-    bit new_live[8];
+    bit new_held[8];
 
     result = '0;
     ref_tables(code, frozen, role, cls);
@@ -324,7 +322,7 @@ package ht_ref_pkg;
     for (int r = 0; r < RNTI_MAX; r++) if (r < rnti_count) all_rntis[r] = 1'b1;
 
     for (int lane = 0; lane < LIST; lane++) begin
-      live[lane] = (lane == 0);
+      held[lane] = (lane == 0);
       pm[lane] = '0;
       payload[lane] = '0;
       syndrome[lane] = ref_crc_init(a);
@@ -347,7 +345,7 @@ package ht_ref_pkg;
         while (((leaf >> (top - 1)) & 1) == 0) top++;
       end
       for (int lane = 0; lane < LIST; lane++) begin
-        if (!live[lane]) continue;
+        if (!held[lane]) continue;
         for (int s = top - 1; s >= 0; s--) begin
           int half = 1 << s;
           for (int i = 0; i < half; i++) begin
@@ -370,7 +368,7 @@ package ht_ref_pkg;
 
       if (frozen[leaf]) begin
         for (int lane = 0; lane < LIST; lane++) begin
-          if (live[lane]) pm[lane] = ref_pm_add(pm[lane], ref_penalty(1'b0, leaf_llr[lane]));
+          if (held[lane]) pm[lane] = ref_pm_add(pm[lane], ref_penalty(1'b0, leaf_llr[lane]));
         end
         for (int lane = 0; lane < LIST; lane++) u[lane] = 1'b0;
       end else begin
@@ -381,16 +379,16 @@ package ht_ref_pkg;
           pen0[lane] = ref_penalty(1'b0, leaf_llr[lane]);
           pen1[lane] = ref_penalty(1'b1, leaf_llr[lane]);
         end
-        ref_select(list8, pm, live, pen0, pen1, parent, u, new_pm, new_live);
+        ref_select(list8, pm, held, pen0, pen1, parent, u, new_pm, new_held);
         alpha_old = alpha;
         beta_old = beta;
         payload_old = payload;
         syndrome_old = syndrome;
         mask_old = mask;
         for (int lane = 0; lane < LIST; lane++) begin
-          live[lane] = new_live[lane];
+          held[lane] = new_held[lane];
           pm[lane]   = new_pm[lane];
-          if (!new_live[lane] || parent[lane] == lane) continue;
+          if (!new_held[lane] || parent[lane] == lane) continue;
           alpha[lane] = alpha_old[parent[lane]];
           beta[lane] = beta_old[parent[lane]];
           payload[lane] = payload_old[parent[lane]];
@@ -398,25 +396,26 @@ package ht_ref_pkg;
           mask[lane] = mask_old[parent[lane]];
         end
 
-        // crc on the survivors
+        // crc on the survivors, a failed path only loses its mask
         for (int lane = 0; lane < LIST; lane++) begin
-          if (!live[lane]) continue;
+          if (!held[lane]) continue;
           if (j < a) begin
             payload[lane][j] = u[lane];
             if (u[lane]) syndrome[lane] ^= rows[a-1-j];
           end else if (j < a + 8) begin
-            if (u[lane] != syndrome[lane][CRC_W-1-(j-a)]) live[lane] = 1'b0;
+            if (u[lane] != syndrome[lane][CRC_W-1-(j-a)]) mask[lane] = '0;
           end else begin
             for (int r = 0; r < RNTI_MAX; r++) begin
               if (u[lane] != (syndrome[lane][CRC_W-1-(j-a)] ^ rnti[r][RNTI_W-1-(j-a-8)]))
                 mask[lane][r] = 1'b0;
             end
-            if (mask[lane] == '0) live[lane] = 1'b0;
           end
         end
 
-        // abort when the list is empty
-        if (!ref_any(live)) begin
+        // abort when every path has failed
+        passing = 1'b0;
+        for (int lane = 0; lane < LIST; lane++) if (held[lane] && mask[lane] != '0) passing = 1'b1;
+        if (!passing) begin
           result.found = 1'b0;
           result.crc_abort = 1'b1;
           result.metric = new_pm[0];
@@ -426,12 +425,12 @@ package ht_ref_pkg;
         info++;
       end
 
-      // metric line on the live paths
+      // metric line on every path, failed or not
       begin
         logic [15:0] best_pm;
         best_pm = PM_SAT;
         for (int lane = 0; lane < LIST; lane++) begin
-          if (live[lane] && pm[lane] < best_pm) best_pm = pm[lane];
+          if (held[lane] && pm[lane] < best_pm) best_pm = pm[lane];
         end
         if (ref_line_exceeded(line, best_pm, leaf + 1)) begin
           result.found = 1'b0;
@@ -446,7 +445,7 @@ package ht_ref_pkg;
       for (int lane = 0; lane < LIST; lane++) begin
         int stage;
         int node;
-        if (!live[lane]) continue;
+        if (!held[lane]) continue;
         cur[0] = u[lane];
         stage  = 0;
         node   = leaf;
@@ -466,11 +465,11 @@ package ht_ref_pkg;
       end
     end
 
-    // best live lane by (metric, lane), lowest rnti left in its mask
+    // best passing lane by (metric, lane), lowest rnti left in its mask
     begin
       int best = -1;
       for (int lane = 0; lane < LIST; lane++) begin
-        if (live[lane] && (best < 0 || pm[lane] < pm[best])) best = lane;
+        if (held[lane] && mask[lane] != '0 && (best < 0 || pm[lane] < pm[best])) best = lane;
       end
       result.found   = 1'b1;
       result.metric  = pm[best];

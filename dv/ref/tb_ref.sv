@@ -25,8 +25,9 @@ module tb_ref;
 
   typedef line_t line_table_t[2][LEVELS];
 
-  // Lines at list size 8 for levels 1 to 16, offset 64 and slopes about halfway between the noisy
-  // DCIs and the pure noise that measure_lines prints. List size 2 is never decoded.
+  // Lines at list size 8 for levels 1 to 16, the offset and slopes of the noise_line test. They sit
+  // above the slopes that measure_lines prints for the noisy DCIs and end more than half of the
+  // noise passes before the crc does. List size 2 is never decoded.
   localparam line_table_t CHOSEN_LINES = '{
       '{default: LINE_DEFAULT},
       '{32'h0040_00A0, 32'h0040_00C0, 32'h0040_0120, 32'h0040_0180, 32'h0040_01C0}
@@ -172,12 +173,12 @@ module tb_ref;
     run_select("single path", 1'b1, pm, live, pen0, pen1, '{0, 0, 0, 0, 0, 0, 0, 0},
                '{0, 1, 0, 0, 0, 0, 0, 0}, '{0, 6, 0, 0, 0, 0, 0, 0}, 2);
 
-    // killed lanes in the middle of the list
+    // empty lanes in the middle of the list
     pm   = '{7, 99, 4, 99, 0, 0, 0, 0};
     live = '{1, 0, 1, 0, 0, 0, 0, 0};
     pen0 = '{0, 0, 2, 0, 0, 0, 0, 0};
     pen1 = '{6, 0, 0, 0, 0, 0, 0, 0};
-    run_select("refill after kill", 1'b1, pm, live, pen0, pen1, '{2, 2, 0, 0, 0, 0, 0, 0},
+    run_select("empty lanes skipped", 1'b1, pm, live, pen0, pen1, '{2, 2, 0, 0, 0, 0, 0, 0},
                '{1, 0, 0, 1, 0, 0, 0, 0}, '{4, 6, 7, 13, 0, 0, 0, 0}, 4);
 
     // saturated metrics tie by index
@@ -447,8 +448,60 @@ module tb_ref;
     return -1;
   endfunction
 
-  task automatic check_job(string name, vec_job_t vj, record_t rec[$], job_stats_t stats,
-                           ref int found);
+  // With every llr zero all metrics stay 0, so lane r takes child r at every fork and the lanes
+  // differ only in their last three decisions, lane r holding r in binary. The crc alone then
+  // settles the pass.
+  function automatic pass_result_t zero_llr_pass(code_t code, int rnti_count, logic [15:0] rnti[4]);
+    bit frozen[NMAX];
+    int role[K_MAX];
+    node_class_e cls[2*NMAX];
+    int a = int'(code.a);
+    int k_total = int'(code.k);
+    pass_result_t result;
+    result = '0;
+    ref_tables(code, frozen, role, cls);
+    for (int k = 0; k < k_total; k++) begin
+      int tail = (k < 2) ? k + 1 : 3;
+      int best = -1;
+      for (int lane = 0; lane < (1 << tail) && best < 0; lane++) begin
+        logic [CRC_W-1:0] syndrome = CRC_INITS[a];
+        logic [RNTI_MAX-1:0] mask = '0;
+        logic [A_MAX-1:0] payload = '0;
+        for (int r = 0; r < rnti_count; r++) mask[r] = 1'b1;
+        for (int i = 0; i <= k; i++) begin
+          int j = role[i];
+          bit u = (i > k - tail) ? 1'((lane >> (k - i)) & 1) : 1'b0;
+          if (j < a) begin
+            payload[j] = u;
+            if (u) syndrome ^= CRC_ROWS[a-1-j];
+          end else if (j < a + 8) begin
+            if (u != syndrome[CRC_W-1-(j-a)]) mask = '0;
+          end else begin
+            for (int r = 0; r < RNTI_MAX; r++) begin
+              if (u != (syndrome[CRC_W-1-(j-a)] ^ rnti[r][RNTI_W-1-(j-a-8)])) mask[r] = 1'b0;
+            end
+          end
+        end
+        if (mask == '0) continue;
+        best = lane;
+        if (k == k_total - 1) begin
+          result.found   = 1'b1;
+          result.depth   = K_W'(k_total);
+          result.payload = payload;
+          for (int r = RNTI_MAX - 1; r >= 0; r--) if (mask[r]) result.rnti_idx = 2'(r);
+        end
+      end
+      if (best < 0) begin
+        result.crc_abort = 1'b1;
+        result.depth = K_W'(k + 1);
+        return result;
+      end
+    end
+    return result;
+  endfunction
+
+  task automatic check_job(string name, vec_job_t vj, logic [5:0] llr[$], record_t rec[$],
+                           job_stats_t stats, ref int found, ref int outside);
     int decoded = 0;
     int not_found = 0;
     check(rec.size() == vj.job.cand_count, $sformatf("%s: record count", name));
@@ -472,21 +525,51 @@ module tb_ref;
     check(stats.reruns == 0, $sformatf("%s: reruns", name));
     check(stats.aborts == 32'(not_found), $sformatf("%s: aborts", name));
 
-    // with every llr zero all metrics tie, and the lowest lane keeps a zero payload
+    // candidates on cces without a tx against the all-zero prediction
     if (vj.sigma == 0.0) begin
       for (int c = 0; c < vj.job.cand_count; c++) begin
         cand_word_t cw = vj.job.cand[c];
         bit touched = 1'b0;
+        bit zero = 1'b1;
+        logic signed [7:0] d[NMAX];
+        code_t code;
+        pass_result_t expect_pass;
+        pass_result_t pass;
         foreach (vj.tx[t]) begin
           if (int'(cw.first_cce) < vj.tx[t].first + vj.tx[t].level &&
               vj.tx[t].first < int'(cw.first_cce) + int'(cw.level))
             touched = 1'b1;
         end
         if (touched || !ref_cand_valid(cw)) continue;
-        check(
-            rec[c].status inside {ST_FOUND, ST_DUPLICATE} && rec[c].metric == '0 &&
-              (rec[c].status == ST_DUPLICATE || rec[c].payload == '0),
-            $sformatf("%s: all-zero candidate %0d", name, c));
+        code = cand_input(cw, llr, d);
+        foreach (d[i]) if (d[i] != '0) zero = 1'b0;
+        if (!zero) begin
+          $display("%s: all-zero candidate %0d is shortened, not predicted", name, c);
+          continue;
+        end
+        expect_pass = zero_llr_pass(code, vj.job.rnti_count, vj.job.rnti);
+        pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti);
+        check(pass == expect_pass, $sformatf(
+              "%s: all-zero candidate %0d gave %s, predicted %s",
+              name,
+              c,
+              pass_str(
+                  pass
+              ),
+              pass_str(
+                  expect_pass
+              )
+              ));
+        if (expect_pass.found) begin
+          check(
+              rec[c].metric == '0 && (rec[c].status == ST_DUPLICATE ||
+                (rec[c].status == ST_FOUND && rec[c].payload == expect_pass.payload &&
+                 rec[c].rnti_idx == expect_pass.rnti_idx)),
+              $sformatf("%s: all-zero candidate %0d record", name, c));
+        end else begin
+          check(rec[c].status == ST_NOT_FOUND && rec[c].metric == '0 && rec[c].aborted, $sformatf(
+                "%s: all-zero candidate %0d record", name, c));
+        end
       end
     end
 
@@ -498,8 +581,29 @@ module tb_ref;
       payload = vj.tx[t].payload & ((96'd1 << vj.tx[t].a) - 96'd1);
       if (vj.sigma != 0.0) continue;
       if (rnti_idx < 0) begin
-        $display("%s: tx on CCE %0d has an RNTI outside the job, not checked", name,
-                 vj.tx[t].first);
+        for (int c = 0; c < vj.job.cand_count; c++) begin
+          cand_word_t cw = vj.job.cand[c];
+          logic signed [7:0] d[NMAX];
+          code_t code;
+          pass_result_t pass;
+          if (int'(cw.first_cce) != vj.tx[t].first || int'(cw.level) != vj.tx[t].level ||
+              int'(cw.a) != vj.tx[t].a)
+            continue;
+          code = cand_input(cw, llr, d);
+          pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti,
+                                 vj.job.line[1][level_index(cw.level)]);
+          $display("%s: tx on CCE %0d level %0d A %0d to RNTI %h outside the job: %s", name,
+                   vj.tx[t].first, vj.tx[t].level, vj.tx[t].a, vj.tx[t].rnti, pass_str(pass));
+          outside++;
+          check(rec[c].status == ST_NOT_FOUND && rec[c].aborted, $sformatf(
+                "%s: tx on CCE %0d level %0d to RNTI %h outside the job reported (status %0d)",
+                name,
+                vj.tx[t].first,
+                vj.tx[t].level,
+                vj.tx[t].rnti,
+                rec[c].status
+                ));
+        end
         continue;
       end
       for (int c = 0; c < vj.job.cand_count; c++) begin
@@ -538,10 +642,12 @@ module tb_ref;
     end
   endtask
 
-  task automatic test_vectors(string path, line_table_t lines);
+  task automatic test_vectors(string path, line_table_t lines, output int found,
+                              output int outside);
     vec_job_t jobs[$];
     bit cce_error[256];
-    int found = 0;
+    found   = 0;
+    outside = 0;
     if (!read_vectors(path, jobs)) begin
       check(1'b0, $sformatf("cannot read %s", path));
       return;
@@ -565,7 +671,7 @@ module tb_ref;
             name, c, vj.job.cand[c].first_cce, vj.job.cand[c].level, vj.job.cand[c].a,
             rec[c].status, rec[c].rnti_idx, rec[c].metric, rec[c].aborted, rec[c].payload);
       end
-      check_job(name, vj, rec, ref_last_stats(), found);
+      check_job(name, vj, llr, rec, ref_last_stats(), found, outside);
       clean = rec;
 
       // a fetch error on the CCE of the first tx
@@ -595,9 +701,8 @@ module tb_ref;
         big.job.cand[c] = vj.job.cand[c%vj.job.cand_count];
       end
       ref_decode_job(big.job, llr, cce_error, rec);
-      check_job({name, " repeated"}, big, rec, ref_last_stats(), found);
+      check_job({name, " repeated"}, big, llr, rec, ref_last_stats(), found, outside);
     end
-    check(found > 0, "no noiseless tx had a candidate");
   endtask
 
   // candidates over gaussian noise only, then a bad candidate of every kind
@@ -626,17 +731,17 @@ module tb_ref;
     for (int i = 0; i < 32 * CCE_LLRS; i++) llr.push_back(quantize(8.0 * normal()));
   endfunction
 
-  task automatic test_noise(bit expect_no_detection, line_table_t lines);
+  task automatic test_noise(bit expect_no_detection, line_table_t lines, output int depth_sum,
+                            output int line_aborts, output int k_sum);
     ref_job_t job;
     logic [5:0] llr[$];
     bit cce_error[256];
     record_t rec[$];
     job_stats_t stats;
-    int k_sum;
     int found = 0;
-    int line_aborts = 0;
     int crc_aborts = 0;
-    int depth_sum = 0;
+    depth_sum   = 0;
+    line_aborts = 0;
     noise_job(job, llr, k_sum);
     job.line = lines;
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
@@ -684,8 +789,8 @@ module tb_ref;
             stats.depth < 32'(k_sum),
         "noise job depth");
     $display(
-        "noise job: %0d of %0d candidates found, %0d aborted passes (%0d on the line), depth %0d",
-        found, CAND_MAX - 4, stats.aborts, line_aborts, stats.depth);
+        "noise job: %0d of %0d candidates found, %0d aborted passes (%0d on the line), depth %0d of %0d",
+        found, CAND_MAX - 4, stats.aborts, line_aborts, stats.depth, k_sum);
     if (expect_no_detection) check(found == 0, $sformatf("%0d noise candidates found", found));
   endtask
 
@@ -784,9 +889,9 @@ module tb_ref;
     end
   endtask
 
-  // The smallest metric never falls, and a fork keeps it, so a pass that dies on the crc peaks at
-  // its reported metric. A line at that metric cannot end it first, and the crc abort stands even
-  // though no path is left to measure.
+  // The smallest metric never falls, and lane 0 holds it after a fork, so a pass that ends on the
+  // crc peaks at its reported metric. A line at that metric cannot end it first, and one just below
+  // ends it on the line at an earlier leaf.
   task automatic test_line_crc_first();
     ref_job_t job;
     logic [5:0] llr[$];
@@ -819,10 +924,10 @@ module tb_ref;
   endtask
 
   // A noiseless DCI decoded for another RNTI keeps metric 0 until the first RNTI bit that differs.
-  // The sent path dies there, so the line sees the metric of the survivors at that very leaf. When
-  // only the RNTI bit of the last information leaf differs, the line ends the pass on that leaf
-  // with the metric that the pass reports found without a line.
-  task automatic test_line_after_kill(string path);
+  // The sent path fails there but stays in the list, and its children keep metric 0, so the line
+  // still sees 0 and a line at 0 never ends the pass. When only the last RNTI bit differs, that bit
+  // sits on the last information leaf.
+  task automatic test_line_other_rnti(string path);
     vec_job_t jobs[$];
     logic [15:0] flips[2] = '{16'h0100, 16'h0001};
     int tested = 0;
@@ -848,35 +953,40 @@ module tb_ref;
         ref_tables(code, frozen, role, cls);
         foreach (flips[f]) begin
           logic [15:0] other[4];
-          int kill = -1;
+          int fail = -1;
           string name;
           pass_result_t plain;
           pass_result_t pass;
           other = '{tx.rnti ^ flips[f], 16'h0, 16'h0, 16'h0};
-          for (int k = 0; k < int'(code.k) && kill < 0; k++) begin
+          for (int k = 0; k < int'(code.k) && fail < 0; k++) begin
             int bit_idx = role[k] - tx.a - 8;
-            if (bit_idx >= 0 && tx.rnti[RNTI_W-1-bit_idx] != other[0][RNTI_W-1-bit_idx]) kill = k;
+            if (bit_idx >= 0 && tx.rnti[RNTI_W-1-bit_idx] != other[0][RNTI_W-1-bit_idx]) fail = k;
           end
-          name = $sformatf("after kill, CCE %0d, RNTI %h, depth %0d expected", tx.first, other[0],
-                           kill + 1);
+          name = $sformatf(
+              "other RNTI, CCE %0d, RNTI %h, sent path fails at depth %0d",
+              tx.first,
+              other[0],
+              fail + 1
+          );
           plain = ref_decode_pass(code, d, 1'b1, 1, other);
           pass = ref_decode_pass(code, d, 1'b1, 1, other, make_line(0, 0));
           tested++;
-          check(pass.line_abort && int'(pass.depth) == kill + 1 && pass.metric != '0, {
-                name, ": ", pass_str(pass)});
+          check(pass == plain && !plain.line_abort, {
+                name, ": line at 0 gave ", pass_str(pass), ", without a line ", pass_str(plain)});
+          check(!plain.crc_abort || (int'(plain.depth) > fail && plain.metric == '0), {
+                name, ": ", pass_str(plain)});
           if (flips[f] == 16'h0001) begin
-            check(kill == int'(code.k) - 1 && plain.found && pass.metric == plain.metric, {
-                  name, ", last leaf: ", pass_str(pass), ", without a line ", pass_str(plain)});
+            check(fail == int'(code.k) - 1, {name, ": last RNTI bit not on the last leaf"});
           end
 
-          // for the record, what the chosen line makes of a DCI to an RNTI outside the job
+          // for the record, what the chosen line makes of it
           pass = ref_decode_pass(code, d, 1'b1, 1, other, CHOSEN_LINES[1][level_index(cand.level)]);
-          $display("other RNTI, level %0d A %0d, RNTI bit at depth %0d: %s", tx.level, tx.a,
-                   kill + 1, pass_str(pass));
+          $display("other RNTI, level %0d A %0d, sent path fails at depth %0d: %s", tx.level, tx.a,
+                   fail + 1, pass_str(pass));
         end
       end
     end
-    check(tested > 0, "after kill: no noiseless tx in the vectors");
+    check(tested > 0, "other RNTI: no noiseless tx in the vectors");
   endtask
 
   // the job hands each pass the line of its list size and level
@@ -998,9 +1108,10 @@ module tb_ref;
   localparam int OFFSETS = 4;
   localparam int OFFSET_STEPS[OFFSETS] = '{0, 32, 64, 96};
 
-  // Per level and offset, the largest slope that still ends every noise candidate found without a
-  // line, and the smallest slope that lets every DCI decoded under noise through. A line between
-  // the two keeps the DCIs and drops the noise.
+  // Noise passes end on the crc, and a line can end them earlier. Per level and offset, this prints
+  // the largest slope that still ends a noise pass on the line for the lowest and the median pass,
+  // and the smallest slope that lets every DCI decoded under noise through. A line between the DCI
+  // slope and the median noise slope keeps the DCIs and cuts most noise passes short.
   task automatic measure_lines(string path);
     int levels[LEVELS] = '{1, 2, 4, 8, 16};
     ref_job_t job;
@@ -1013,11 +1124,10 @@ module tb_ref;
     for (int g = 0; g < LEVELS; g++) begin
       int count = 0;
       int found = 0;
-      int metric_min = 65535;
-      int metric_max = 0;
-      int slope_min[OFFSETS];
+      int depth_sum = 0;
+      int k_total = 0;
+      int slopes[OFFSETS][$];
       string text;
-      foreach (slope_min[o]) slope_min[o] = 65536;
       for (int c = 0; c < CAND_MAX - 4; c++) begin
         logic signed [7:0] d[NMAX];
         code_t code;
@@ -1026,21 +1136,21 @@ module tb_ref;
         code = cand_input(job.cand[c], llr, d);
         pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti);
         count++;
-        if (!pass.found) continue;
-        found++;
-        if (int'(pass.metric) < metric_min) metric_min = int'(pass.metric);
-        if (int'(pass.metric) > metric_max) metric_max = int'(pass.metric);
-        foreach (OFFSET_STEPS[o]) begin
-          int slope = reject_slope(code, d, job, OFFSET_STEPS[o]);
-          if (slope < slope_min[o]) slope_min[o] = slope;
-        end
+        found += int'(pass.found);
+        depth_sum += int'(pass.depth);
+        k_total += int'(code.k);
+        foreach (OFFSET_STEPS[o]) slopes[o].push_back(reject_slope(code, d, job, OFFSET_STEPS[o]));
       end
-      text = "rejected up to slope at offset";
+      text = "ended up to slope (lowest, median) at offset";
       foreach (OFFSET_STEPS[o]) begin
-        text = {text, $sformatf(" %0d: %0d", OFFSET_STEPS[o], slope_min[o])};
+        slopes[o].sort();
+        text = {
+          text,
+          $sformatf(" %0d: %0d, %0d", OFFSET_STEPS[o], slopes[o][0], slopes[o][slopes[o].size()/2])
+        };
       end
-      $display("noise level %0d: %0d of %0d found, metric %0d..%0d, %s", levels[g], found, count,
-               metric_min, metric_max, text);
+      $display("noise level %0d: %0d of %0d found, crc depth %0d of %0d, %s", levels[g], found,
+               count, depth_sum, k_total, text);
     end
 
     if (!read_vectors(path, jobs)) begin
@@ -1105,11 +1215,24 @@ module tb_ref;
     end
   endtask
 
+  // folder of a path with its slash, empty for a bare name
+  function automatic string folder(string path);
+    for (int i = path.len() - 1; i >= 0; i--) if (path[i] == "/") return path.substr(0, i);
+    return "";
+  endfunction
+
   initial begin
     string test;
     string path;
+    string fail_path;
+    int found;
+    int outside;
+    int depth;
+    int line_aborts;
+    int k_sum;
     if (!$value$plusargs("TEST=%s", test)) test = "ref_selftest";
     if (!$value$plusargs("VEC=%s", path)) path = "build/ref/smoke.vec";
+    if (!$value$plusargs("FAIL_VEC=%s", fail_path)) fail_path = {folder(path), "crc_fail.vec"};
     if (test == "ref_selftest") begin
       test_primitives();
       test_select();
@@ -1117,19 +1240,31 @@ module tb_ref;
       test_recover();
       test_tables();
       test_duplicates();
-      test_vectors(path, same_lines(LINE_DEFAULT));
-      test_noise(1'b0, same_lines(LINE_DEFAULT));
+      test_vectors(path, same_lines(LINE_DEFAULT), found, outside);
+      check(found > 0, "no noiseless tx had a candidate");
+      test_noise(1'b0, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
+    end else if (test == "ref_crc_fail") begin
+      test_vectors(fail_path, same_lines(LINE_DEFAULT), found, outside);
+      check(outside > 0, $sformatf("%s: no noiseless tx to an RNTI outside the job", fail_path));
+      test_vectors(fail_path, CHOSEN_LINES, found, outside);
     end else if (test == "ref_noise") begin
-      test_noise(1'b1, same_lines(LINE_DEFAULT));
+      test_noise(1'b1, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
     end else if (test == "ref_line") begin
+      int line_depth;
       test_line_leaf();
       test_line_crc_first();
-      test_line_after_kill(path);
+      test_line_other_rnti(path);
       test_line_select();
       test_line_default(path);
       measure_lines(path);
-      test_vectors(path, CHOSEN_LINES);
-      test_noise(1'b1, CHOSEN_LINES);
+      test_vectors(path, CHOSEN_LINES, found, outside);
+      check(found > 0, "no noiseless tx had a candidate");
+
+      // the chosen lines must bring the noise depth under 40% of the information bits
+      test_noise(1'b1, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
+      test_noise(1'b1, CHOSEN_LINES, line_depth, line_aborts, k_sum);
+      check(line_aborts > 0 && line_depth < depth && 10 * line_depth < 4 * k_sum, $sformatf(
+            "chosen lines: noise depth %0d of %0d, %0d without a line", line_depth, k_sum, depth));
     end else begin
       check(1'b0, "unknown test");
     end

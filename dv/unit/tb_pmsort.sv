@@ -68,13 +68,16 @@ module tb_pmsort;
   int passes_found = 0;
   int passes_aborted = 0;
   int passes_empty = 0;
+  int passes_past_failed = 0;
+  int failed_lanes = 0;
 
   // model of the list: metrics and live lanes as the sorter sees them
   pm_list_t m_pm;
   flag_list_t m_live;
 
-  // model of the paths: decided payload and rnti mask
+  // model of the paths: decided payload and rnti mask, empty once the path has failed
   logic [A_MAX-1:0] m_pay[LIST];
+  bit m_sent[LIST];
   logic [RNTI_MAX-1:0] m_mask[LIST];
 
   initial begin
@@ -249,6 +252,7 @@ module tb_pmsort;
       m_pm[l]   = '0;
       m_live[l] = l == 0;
       m_pay[l]  = '0;
+      m_sent[l] = l == 0;
       m_mask[l] = RNTI_MAX'((1 << count) - 1);
     end
     @(negedge clk);
@@ -474,14 +478,18 @@ module tb_pmsort;
       bit u[LIST];
       pm_list_t new_pm;
       flag_list_t new_live;
+      int matching;
       logic [A_MAX-1:0] old_pay[LIST];
       logic [RNTI_MAX-1:0] old_mask[LIST];
+      bit old_sent[LIST];
 
-      // frozen leaves ahead of the bit
+      // frozen leaves ahead of the bit, mostly free on the transmitted path
       while ($urandom % 3 == 0) begin
         pm_list_t none;
         make_pens(PEN_LLR, pen0, none);
-        for (int l = 0; l < LIST; l++) if ($urandom_range(0, 2) != 0) pen0[l] = '0;
+        for (int l = 0; l < LIST; l++) begin
+          if (m_sent[l] ? $urandom_range(0, 99) < guide : $urandom_range(0, 2) != 0) pen0[l] = '0;
+        end
         plain_update(pen0);
       end
 
@@ -490,7 +498,7 @@ module tb_pmsort;
       for (int l = 0; l < LIST; l++) begin
         logic [PM_W-1:0] magnitude;
         bit favoured;
-        magnitude = PM_W'($urandom_range(0, spread));
+        magnitude = PM_W'($urandom_range(spread > 1 ? 1 : 0, spread));
         favoured  = $urandom_range(0, 99) < guide ? tx_bits[role] : 1'($urandom);
         pen0[l]   = favoured ? magnitude : '0;
         pen1[l]   = favoured ? '0 : magnitude;
@@ -498,14 +506,18 @@ module tb_pmsort;
 
       fork_update(pen0, pen1, role, parent, u, new_pm, new_live);
 
-      // crc on the survivors
+      // crc on the survivors, failed paths stay in the list with an empty mask
       old_pay  = m_pay;
       old_mask = m_mask;
+      old_sent = m_sent;
+      matching = 0;
       for (int r = 0; r < LIST; r++) begin
         logic [CRC_W-1:0] p;
         m_live[r] = new_live[r];
+        m_sent[r] = 1'b0;
         if (!new_live[r]) continue;
         m_pay[r]  = old_pay[parent[r]];
+        m_sent[r] = old_sent[parent[r]] && u[r] == tx_bits[role];
         m_mask[r] = old_mask[parent[r]];
         if (role < a) begin
           m_pay[r][role] = u[r];
@@ -518,8 +530,9 @@ module tb_pmsort;
               if (u[r] != (p[CRC_W-1-(role-a)] ^ ids[t][RNTI_W-1-(role-a-8)])) m_mask[r][t] = 1'b0;
             end
           end
-          if (m_mask[r] == '0) m_live[r] = 1'b0;
         end
+        if (m_mask[r] != '0) matching++;
+        else failed_lanes++;
       end
 
       @(negedge clk);
@@ -529,7 +542,7 @@ module tb_pmsort;
       what = $sformatf("crc live %b, expected %s at role %0d", crc_live, flags_text(m_live), role);
       check(crc_live == pack_flags(m_live), what);
       check(crc_depth == K_W'(info + 1), $sformatf("depth %0d, expected %0d", crc_depth, info + 1));
-      aborted = pack_flags(m_live) == '0;
+      aborted = matching == 0;
       check(crc_abort == aborted, "abort flag");
       if (aborted) check(pm[0] == new_pm[0], "metric of lane 0 at the abort");
       if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
@@ -540,6 +553,15 @@ module tb_pmsort;
     end else begin
       int best;
       int best_rnti;
+      bit skipped;
+
+      // a noisy last frozen leaf on some passes lets failed paths overtake the transmitted one
+      if ($urandom_range(0, 2) == 0) begin
+        pm_list_t late;
+        for (int l = 0; l < LIST; l++) late[l] = m_sent[l] ? PM_W'($urandom_range(100, 300)) : '0;
+        plain_update(late);
+        @(negedge clk);
+      end
 
       // final selection
       if ($urandom_range(0, 1) == 0) @(negedge clk);
@@ -550,11 +572,18 @@ module tb_pmsort;
       @(negedge clk);
       best = -1;
       for (int l = 0; l < LIST; l++) begin
-        if (m_live[l] && (best < 0 || m_pm[l] < m_pm[best])) best = l;
+        if (m_live[l] && m_mask[l] != '0 && (best < 0 || m_pm[l] < m_pm[best])) best = l;
       end
       check(final_valid, "no final selection");
       check(final_found == (best >= 0), "found flag");
       if (best >= 0) begin
+        skipped = 1'b0;
+        for (int l = 0; l < LIST; l++) begin
+          if (m_live[l] && m_mask[l] == '0 && (m_pm[l] < m_pm[best] ||
+                                               (m_pm[l] == m_pm[best] && l < best)))
+            skipped = 1'b1;
+        end
+        if (skipped) passes_past_failed++;
         best_rnti = 0;
         for (int t = RNTI_MAX - 1; t >= 0; t--) if (m_mask[best][t]) best_rnti = t;
         ok = final_lane == LIST_W'(best) && final_metric == m_pm[best];
@@ -605,6 +634,7 @@ module tb_pmsort;
   initial begin
     int seed;
     int unused;
+    int guide;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     unused = $urandom(seed);
@@ -637,17 +667,22 @@ module tb_pmsort;
 
     // sorter and crc unit together
     for (int pass = 0; pass < PASSES; pass++) begin
+      // a weak channel on every eighth pass, a clean one on odd passes
+      guide = pass % 8 == 0 ? 50 : pass % 2 == 1 ? 100 : 97;
+
       // every fifth pass has penalties of 0 and 1, so the final lanes tie
-      run_pass($urandom_range(0, 3) != 0, pass % 4 != 0, pass % 8 == 0 ? 50 : 97,
-               pass % 5 == 1 ? 1 : 60);
+      run_pass($urandom_range(0, 3) != 0, pass % 4 != 0, guide, pass % 5 == 1 ? 1 : 60);
       if (pass == PASSES / 2) reset_in_fork();
     end
 
-    if (forks_checked == 0 || passes_found == 0 || passes_aborted == 0) begin
-      check(1'b0, "a fork, a found pass or an aborted pass never happened");
+    if (forks_checked == 0 || passes_found == 0 || passes_aborted == 0 || failed_lanes == 0 ||
+        passes_past_failed == 0) begin
+      check(1'b0, "a fork, a found pass, an aborted pass or a failed path never happened");
     end
     $display("%0d forks checked, %0d passes found, %0d aborted, %0d ended empty", forks_checked,
              passes_found, passes_aborted, passes_empty);
+    $display("%0d failed lanes carried, %0d found passes with a failed path of smaller metric",
+             failed_lanes, passes_past_failed);
     if (failures == 0) $display("TEST pmsort PASS");
     else $display("TEST pmsort FAIL: %s (%0d mismatches)", first_failure, failures);
     $finish;

@@ -661,6 +661,7 @@ module tb_sclcore;
           code = ref_code(a, level);
           name = $sformatf("a%0d level%0d", a, level);
         end
+        shape = idx % 7;
         kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
         list8 = bit'($urandom_range(0, 1));
         rnti_count = int'($urandom_range(1, 4));
@@ -669,7 +670,6 @@ module tb_sclcore;
         payload = {$urandom, $urandom, $urandom};
         make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
         plain = ref_decode_pass(code, d, list8, rnti_count, rnti);
-        shape = idx % 7;
         line  = pick_line(shape, plain, code);
         run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
                  "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line);
@@ -684,8 +684,10 @@ module tb_sclcore;
       $display(
           "line stops with a fork in flight %0d, in the final selection %0d, before the end %0d",
           stop_fork_wait, stop_in_final, stop_end_wait);
-      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0
-          || stop_in_final == 0) begin
+      // a stop during the final selection needs a crossing at the last leaf, which
+      // cannot happen now that failed paths stay: the best path always offers a child
+      // without penalty at the last fork, so the smallest metric does not grow there
+      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0) begin
         $display("ERROR line coverage: a pass outcome or a stop case was never reached");
         errors++;
       end
