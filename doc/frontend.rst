@@ -237,7 +237,7 @@ Verification
 ------------
 
 The unit testbench of the table build (``dv/unit/tb_frozen.sv``) compares every
-table of both banks with the expected dump of the vector helper for every
+table of both banks with the expected dump of ``dv/vectors/dump_tables.py`` for every
 ``A`` from 12 to 96 at every level with ``A + 24 <= 108 L``. It checks node
 classes against classes recomputed from the expected frozen mask, a repeated
 build of the same ``(K, E)`` into the same bank (done within 3 cycles), the
