@@ -56,9 +56,9 @@ POINTS = (
 # Min-sum with the |LLR| penalty is the algorithm of the design without its fixed point, so it
 # splits the gap into approximation and quantization.
 FLOATS = {
-    "float_exact": dict(rules=fs.EXACT, prune=True),
-    "float_exact_end": dict(rules=fs.EXACT, prune=False),
-    "float_minsum": dict(rules=fs.MINSUM, prune=True),
+    "float_exact": dict(rules=fs.EXACT, distributed=True),
+    "float_exact_end": dict(rules=fs.EXACT, distributed=False),
+    "float_minsum": dict(rules=fs.MINSUM, distributed=True),
 }
 REFERENCE = "float_exact"
 BITEXACT = "bitexact"

@@ -78,12 +78,13 @@ MINSUM = Rules(f_minsum, g, penalty_hard)
 FIXED = Rules(f_minsum, g_saturated, penalty_hard)
 
 
-def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, prune=True):
+def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, distributed=True):
     """Decode a batch of frames (B, N) and return found, RNTI index and payload bits.
 
-    rnti holds the job's RNTIs of every frame (B, R), -1 where unused. With prune a path is
-    killed on its first failed CRC bit, as in the bit-exact decoder, else only the final list
-    is checked.
+    rnti holds the job's RNTIs of every frame (B, R), -1 where unused. With distributed the CRC
+    is checked bit by bit as in the bit-exact decoder: a failed path keeps its lane and metric
+    with an empty mask, and a frame aborts once every path has failed. Without it only the
+    final list is checked.
     """
     code = tab.code
     n_log, a = code.n_log, code.a
@@ -102,6 +103,7 @@ def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, prune=True):
     syndrome = np.full((frames, lanes), tab.crc_init, dtype=np.int64)
     rnti_alive = np.broadcast_to((rnti >= 0)[:, None, :], (frames, lanes, rnti.shape[1])).copy()
     crc_ok = np.ones((frames, lanes), dtype=bool)
+    aborted = np.zeros(frames, dtype=bool)
 
     info = 0
     for leaf in range(code.n):
@@ -156,8 +158,10 @@ def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, prune=True):
                     rnti_bit = ((rnti >> shift) & 1).astype(bool)[:, None, :]
                     rnti_alive &= (u == parity)[..., None] ^ rnti_bit
                     crc_ok &= rnti_alive.any(axis=2)
-                if prune:
-                    pm = np.where(crc_ok, pm, np.inf)
+
+            # empty lanes hold an infinite metric and never count as passing
+            if distributed:
+                aborted |= ~(crc_ok & np.isfinite(pm)).any(axis=1)
             info += 1
 
         # partial sums
@@ -171,7 +175,7 @@ def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, prune=True):
             node >>= 1
 
     # most likely path with a full crc match
-    passed = crc_ok & np.isfinite(pm)
+    passed = crc_ok & np.isfinite(pm) & ~aborted[:, None]
     best = np.argmin(np.where(passed, pm, np.inf), axis=1)
     found = passed[np.arange(frames), best]
     rnti_idx = np.argmax(rnti_alive[np.arange(frames), best], axis=1)
