@@ -401,8 +401,13 @@ def test_smoke_vector(tmp_path):
 def test_case_files(case, tmp_path):
     jobs = generate(case, tmp_path / f"{case.stem}.vec")
     for job in jobs:
-        for first, level, a, *_ in job["txs"]:
-            assert (first, level, a) in job["cands"]
+        # a case may add DCIs on CCEs no candidate reads, to keep their LLRs non-zero,
+        # but every job that sends a DCI has a candidate on at least one of them
+        txs = [(first, level, a) for first, level, a, *_ in job["txs"]]
+        for first, level, _ in txs:
+            assert 0 <= first and first + level <= 256
+        if txs:
+            assert any(tx in job["cands"] for tx in txs)
 
 
 def test_expected_case_contents():
