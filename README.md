@@ -84,6 +84,7 @@ synthesis. `.ci/run` installs the Python packages and runs the CI targets.
 | `make test` | the test command: pytest on the code construction, then every unit and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make synth` | synthesis and timing before placement on ASAP7 at 575 MHz, outside CI |
+| `make bler` | block error rate of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 12 minutes, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
 ## Code construction and py3gpp
@@ -109,10 +110,20 @@ and the wording of the clauses is followed.
 | cycles of the 36-candidate job, default build | at most 22,000 | 40,222 (missed) | `make test` (`default.target36`) |
 | cycles of the 36-candidate job, build without cache | at most 22,000 | 40,205 (missed) | `make test` (`base.target36`) |
 | CCEs fetched for the 36-candidate job, with / without cache | each CCE once with the cache | 42 / 124 | `make test` (`cce_fetch_count`) |
+| Es/N0 gap to a floating-point CA-SCL decoder at 1% BLER, A = 40 at level 4 | at most 0.2 dB | 0.051 dB | `make bler` |
+| Es/N0 gap to a floating-point CA-SCL decoder at 1% BLER, A = 60 at level 8 | at most 0.2 dB | 0.056 dB | `make bler` |
+| noise-only candidates reported found, list size 8 | none | 0 of 4,000 | `make bler` |
+| mean depth at abort on noise-only candidates, default line | under 40% of the information bits | 70% (missed) | `make bler` |
 | cells, full design before placement | | 600,885 | `make synth` |
 | flip-flops | | 74,410 | `make synth` |
 | cell area / macro area | | 77,119 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement | no negative slack | +737 ps | `make synth` |
+
+The BLER figures come from the bit-exact reference model on 40,000 frames per
+Es/N0 step, with the default metric line. The test suite shows the model and the
+RTL agree record for record on the same LLRs. The synthesis figures are from a
+run before the last changes to `ht_sclcore` and `ht_crcsel`, whose unit runs
+afterwards still showed positive slack.
 
 ## Known issues
 
@@ -122,7 +133,8 @@ Each failing test below runs in `make test` and is reported as a known issue.
 |---|---|
 | A noiseless DCI for RNTI 1235 is reported found for RNTI 1234 of the job (`crc_fail`, `ref.crc_fail`) | the two RNTIs differ only in the last RNTI bit, which the code carries on the last information leaf, so the two codewords differ in one coded bit and the list finds the other one; the test's expectation needs a rule for such RNTI pairs |
 | The 36-candidate job takes about 40,200 cycles against the target of 22,000 | node decoders and the adaptive list are not built; every pass is bit-by-bit at list size 8 |
-| Node decoders, adaptive list, default metric lines, flop-enable fraction and the abort-depth figure with default lines | not built or not measured yet; the noise depth with default lines is about 68% of the information bits against the target of 40% (`ref.line` prints it) |
+| Node decoders, adaptive list, default metric lines and the flop-enable fraction | not built or not measured yet |
+| Mean depth at abort on noise is 70% of the information bits against the target of 40% | the default line never ends a pass; lines written in the job bring it to 38% on the test vectors (`ref.line`), and defaults from BLER and abort-depth runs over mixed levels are not set yet |
 | Eight deliberate test bugs are not killed by their catching test (`dv/tests/known_issues.txt`, `mutant.*`) | each needs a new test or a proof of equivalence; two more are waived with their reasons in the table |
 | Coverage, formal proofs, `make pnr` and the gate-level test | not built yet |
 | CI takes longer than the aim of ten minutes | mostly the mutant builds, one Verilator build of the testbench per mutant |
