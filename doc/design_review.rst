@@ -78,8 +78,9 @@ Plan review
      - target missed
      - A metric line ends a pass when the best metric crosses it, checked after
        every leaf.
-     - ``unit.sclcore``, ``ref.line``, ``noise_line``; the abort-depth run and
-       the default lines are not done, see the known issues
+     - ``unit.sclcore``, ``ref.line``, ``noise_line``; with the default line
+       ``make bler`` measures 70% of the information bits, and default lines
+       are not set yet, see the known issues
    * - 8
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
