@@ -94,27 +94,113 @@ by metric alone and the CRC keeps its power to detect errors and noise. When
 every path in the list has failed, the pass aborts. Its depth is ``k + 1`` and
 it reports the metric of lane 0 as chosen at that leaf.
 
-When the last leaf has been decided, the reported path is the path with a
-non-empty mask and the smallest (metric, lane), found for the lowest RNTI index
-left in its mask, with the payload bits ``a_j`` it decided.
+When the last leaf has been decided, the candidate path is the path with a
+non-empty mask and the smallest (metric, lane). It is reported found, for the
+lowest RNTI index left in its mask and with the payload bits ``a_j`` it decided,
+only when its metric exceeds the smallest metric of the list (failed paths
+included) by at most ``DETECT_MARGIN`` of the package. Otherwise the pass ends
+not found and reports the candidate path's metric. The margin rejects a path
+that matches an RNTI of the job only because a saturated LLR made a one-bit
+change of the RNTI cheap. In floating point such a path pays the sum of many
+channel LLRs and never reaches the list.
+
+Node decoders
+-------------
+
+The tree is walked depth first, and a node is decoded whole instead of being
+descended into when its class and size allow it. A node of size ``2^s`` (``s``
+from 1) is
+
+* rate-0 when all its leaves are frozen, at any size,
+* rate-1 when none of its leaves is frozen, up to ``2^RATE1_MAX_LOG`` (16),
+* repetition when only its last leaf is an information leaf, up to
+  ``2^REP_MAX_LOG`` (64),
+* single parity check (SPC) when only its first leaf is frozen, up to
+  ``2^SPC_MAX_LOG`` (16).
+
+A size-2 node with a frozen and an information leaf is a repetition node. The
+first node met on the way down that qualifies is decoded whole, so a node is
+never split further. Nodes that do not qualify, and single leaves, follow the
+rules above.
+
+A node's LLRs ``alpha_0 .. alpha_{2^s - 1}`` are those its parent would pass
+down, computed by f or g as for a leaf. The hard decision ``h_i`` is 1 when
+``alpha_i < 0`` and 0 otherwise, so a zero LLR decides 0. Positions are ranked
+by (``|alpha_i|``, ``i``) in increasing order, ``q_0`` being the least
+reliable. The node's decision ``beta`` (its ``2^s`` code bits) replaces the
+decisions of its leaves in the partial sums, and its information bits are
+``u = beta G`` taken at its information leaves in increasing leaf order.
+
+* Rate-0: every path decides ``beta = 0`` and adds the penalty
+  ``sum |alpha_i|`` over the negative ``alpha_i``, in one metric update.
+* Repetition: the node is decided like an information leaf whose two children
+  are ``beta = 0`` with penalty ``sum |alpha_i|`` over the negative
+  ``alpha_i``, and ``beta = 1..1`` with penalty ``sum |alpha_i|`` over the
+  positive ``alpha_i``. The CRC check of its single information bit follows as
+  at a leaf.
+* Rate-1: every path starts from ``beta = h``. Then ``F = min(Lmax - 1, 2^s)``
+  forks follow, fork ``t`` on position ``q_t``. At a fork every path offers the
+  child that keeps its current ``beta_{q_t}`` (``u = 0``, penalty 0) and the
+  child that inverts it (``u = 1``, penalty ``|alpha_{q_t}|``), and the
+  survivors are selected exactly as at an information leaf, without a CRC
+  check.
+* SPC: every path starts from ``beta = h``. When the parity of ``h`` is odd,
+  every path inverts ``beta_{q_0}`` and adds ``|alpha_{q_0}|`` in one metric
+  update. Then ``F = min(Lmax, 2^s) - 1`` forks follow, fork ``t`` (from 1) on
+  position ``q_t``. The inverting child inverts both ``beta_{q_t}`` and
+  ``beta_{q_0}`` and pays ``|alpha_{q_t}| - |alpha_{q_0}|`` when the path's
+  ``beta_{q_0}`` differs from ``h_{q_0}``, else ``|alpha_{q_t}| + |alpha_{q_0}|``.
+  Both are at least zero because ``q_0`` is the least reliable position.
+
+At the end of a rate-1 or SPC node, every path sends the node's information
+bits to its CRC check in increasing leaf order, as if they had been decided at
+their leaves one after another, and the CRC abort is tested once, after the
+last of them. The distributed CRC interleaver places every CRC bit after the
+payload bits it checks, so the order inside a node changes no outcome.
+
+The depth of a pass counts information bits decided, with every information
+bit of a node counted when the node ends.
 
 Metric line
 -----------
 
 Every pass carries a metric line taken from its job: the offset ``o`` and the
 slope ``s`` (in 1/256 per leaf) of the line word for the list size of the pass
-and the aggregation level of the candidate. After each leaf, once its metric
-update and, at an information leaf, its CRC check are done, the smallest metric
-``M`` of the paths in the list, failed or not, is compared with the line. With ``i`` leaves decided
-(``i`` from 1), the pass ends when ``256 M > 256 o + i s``. It is then not
-found with a line abort, reports ``M`` and has the depth of the information
-bits decided so far. A CRC abort at the same leaf takes precedence. The check
-applies at every leaf, the last included, so a pass that reaches the end with
-its best metric above the line is not found. The line word 0xFFFF0000
-(``o`` = 65535, ``s`` = 0) never ends a pass.
+and the aggregation level of the candidate. At the end of each leaf or node
+decoded whole, once its metric updates and its CRC checks are done, the
+smallest metric ``M`` of the paths in the list, failed or not, is compared with
+the line. Forks inside a node are not checked. With ``i`` leaves decided (``i``
+from 1, a node of size ``2^s`` counting ``2^s`` leaves), the pass ends when
+``256 M > 256 o + i s``. It is then not found with a line abort, reports ``M``
+and has the depth of the information bits decided so far. A CRC abort at the
+same leaf or node takes precedence. The check applies to the last leaf or node
+as well, so a pass that reaches the end with its best metric above the line is
+not found. The line word 0xFFFF0000 (``o`` = 65535, ``s`` = 0) never ends a
+pass. A line word that the job leaves unwritten takes the default of
+``LINE_DEFAULTS`` in the package for its list size and level.
 
-Every candidate is decoded in one pass at list size 8 with the line for list
-size 8. The adaptive list, which decodes at list size 2 first, is not built.
+Adaptive list
+-------------
+
+With ``ADAPTIVE_EN = 1`` every valid candidate is first decoded at list size 2
+with the line for list size 2.
+
+* A found pass is final.
+* A pass that ends with a line abort is final and not found.
+* A pass that ends not found at the last leaf, or with a CRC abort, is decoded
+  again at list size 8 with the line for list size 8, when ``256 M <= 256 o + i
+  s`` holds for its ``M`` and ``i`` at its end on the list-2 line. At the last
+  leaf this always holds, because the line check has passed there. The record
+  then takes the outcome of the list-8 pass and has its rerun flag set.
+* Otherwise the list-2 pass is final and not found.
+
+With ``ADAPTIVE_EN = 0`` every valid candidate is decoded once at list size 8
+with the line for list size 8. The abort flag of a record is set when its final
+pass ended with a CRC or line abort, and its metric is the final pass's.
+
+The statistics of a job count every pass (``passes``), the list-8 passes that
+followed a list-2 pass (``reruns``), every pass that ended with a CRC or line
+abort (``aborts``) and the sum of the depths of those passes (``depth``).
 
 Retirement
 ----------

@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ht_top.sv" -match "*'chunk_idx'*"
 
 // the macro choice is made only in synthesis
 lint_off -rule UNUSEDPARAM -file "*/ht_ram_sp.sv" -match "*'USE_MACRO'*"
+
+// the flop count of a clock gate is read only by the testbench
+lint_off -rule UNUSEDPARAM -file "*/ht_clkgate.sv" -match "*'FLOPS'*"

@@ -63,7 +63,11 @@ module ht_bus_queue
 
   // value of a word that was not written since its slot became the tail
   function automatic logic [31:0] word_default(input logic [SLOT_WORD_W-1:0] word);
-    if (word >= SLOT_WORD_W'(JW_LINE) && word < SLOT_WORD_W'(JW_RESERVED)) return LINE_DEFAULT;
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < LEVELS; g++) begin
+        if (word == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) return LINE_DEFAULTS[s][g];
+      end
+    end
     return '0;
   endfunction
 
@@ -407,7 +411,7 @@ module ht_bus_queue
         for (int g = 0; g < LEVELS; g++) begin
           if (ld_data_word_r == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) begin
             hdr_r.line[s][g] <= ld_opt_written_r[JW_LINE-OPT_FIRST+LEVELS*s+g] ? ram_rdata :
-                LINE_DEFAULT;
+                LINE_DEFAULTS[s][g];
           end
         end
       end

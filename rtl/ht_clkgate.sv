@@ -1,4 +1,7 @@
-module ht_clkgate (
+module ht_clkgate #(
+    // flops behind the gate, read by the testbench to count enabled flops
+    parameter int FLOPS = 0
+) (
     input  logic i_clk,
     input  logic i_en,
     output logic o_gclk

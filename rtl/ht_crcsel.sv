@@ -18,6 +18,7 @@ module ht_crcsel
     input logic [  LIST-1:0]             i_sel_bit,
     input logic [  LIST-1:0]             i_sel_live,
     input logic [ROLE_W-1:0]             i_sel_role,
+    input logic                          i_sel_info,
     input logic [  LIST-1:0][  PM_W-1:0] i_pm,
 
     // information bits of a node, up to 16 a cycle
@@ -55,7 +56,7 @@ module ht_crcsel
   // so a node decision must not reach this unit until that path exists.
   // verilator lint_off UNUSEDSIGNAL
   logic bits_unused;
-  assign bits_unused = ^{i_bits_valid, i_bits_count, i_bits_roles, i_bits};
+  assign bits_unused = ^{i_bits_valid, i_bits_count, i_bits_roles, i_bits, i_sel_info};
   // verilator lint_on UNUSEDSIGNAL
 
   logic [A_W-1:0] row_base_r;

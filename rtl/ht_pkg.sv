@@ -117,8 +117,18 @@ package ht_pkg;
   localparam int IRQ_DONE = 0;
   localparam int IRQ_ERROR = 1;
 
-  // metric line used for a line word that was never written; it never ends a pass
+  // line word that never ends a pass
   localparam logic [31:0] LINE_DEFAULT = 32'hFFFF_0000;
+
+  // largest node of each class decoded whole, as log2 of its size; rate-0 nodes have no limit
+  localparam int REP_MAX_LOG = 6;
+  localparam int RATE1_MAX_LOG = 4;
+  localparam int SPC_MAX_LOG = 4;
+  localparam int NODE_BITS_MAX = 2 ** RATE1_MAX_LOG;
+  localparam int NODE_BITS_W = $clog2(NODE_BITS_MAX + 1);
+
+  // a path that passes the crc is reported only when its metric is within this of the list's best
+  localparam int DETECT_MARGIN = 48;
 
   typedef enum logic [2:0] {
     ST_NOT_FOUND = 3'd0,
@@ -156,6 +166,9 @@ package ht_pkg;
     logic [15:0] offset;
     logic [15:0] slope;
   } line_t;
+
+  // line for an unwritten line word, by list size (0 for 2, 1 for 8) and level index
+  localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{default: '{default: line_t'(LINE_DEFAULT)}};
 
   // job header handed to the search unit at job start
   typedef struct packed {
@@ -200,6 +213,7 @@ package ht_pkg;
     logic found;
     logic crc_abort;
     logic line_abort;
+    logic in_line;
     logic [1:0] rnti_idx;
     logic [PM_W-1:0] metric;
     logic [K_W-1:0] depth;

@@ -13,6 +13,7 @@ module ht_pmsort
     input logic [  LIST-1:0][PM_W-1:0] i_upd_pen0,
     input logic [  LIST-1:0][PM_W-1:0] i_upd_pen1,
     input logic [ROLE_W-1:0]           i_upd_role,
+    input logic                        i_upd_info,
     input logic [  LIST-1:0]           i_live,
 
     // selection, survivor r on lane r
@@ -22,6 +23,7 @@ module ht_pmsort
     output logic [  LIST-1:0]             o_sel_bit,
     output logic [  LIST-1:0]             o_sel_live,
     output logic [ROLE_W-1:0]             o_sel_role,
+    output logic                          o_sel_info,
     output logic [  LIST-1:0][  PM_W-1:0] o_pm
 );
 
@@ -66,6 +68,7 @@ module ht_pmsort
   logic [CHILDREN-1:0][PM_W-1:0] child_pm_r;
   logic [CHILDREN-1:0] child_ok_r;
   logic [ROLE_W-1:0] role_r;
+  logic info_r;
 
   logic [PAIRS-1:0] first;
   logic [PAIRS-1:0] first_r;
@@ -84,6 +87,7 @@ module ht_pmsort
   logic [LIST-1:0] sel_bit_r;
   logic [LIST-1:0] sel_live_r;
   logic [ROLE_W-1:0] sel_role_r;
+  logic sel_info_r;
 
   logic upd_plain;
   logic upd_fork;
@@ -121,6 +125,7 @@ module ht_pmsort
       child_pm_r <= child_sum;
       child_ok_r <= child_ok;
       role_r <= i_upd_role;
+      info_r <= i_upd_info;
     end
   end
 
@@ -201,6 +206,7 @@ module ht_pmsort
       sel_bit_r <= '0;
       sel_live_r <= '0;
       sel_role_r <= '0;
+      sel_info_r <= 1'b0;
     end else begin
       sel_valid_r <= !i_start && (fork_compared_r || upd_plain);
       sel_fork_r  <= !i_start && fork_compared_r;
@@ -211,6 +217,7 @@ module ht_pmsort
         sel_bit_r <= placed_bit;
         sel_live_r <= placed;
         sel_role_r <= role_r;
+        sel_info_r <= info_r;
       end
     end
   end
@@ -221,6 +228,7 @@ module ht_pmsort
   assign o_sel_bit = sel_bit_r;
   assign o_sel_live = sel_live_r;
   assign o_sel_role = sel_role_r;
+  assign o_sel_info = sel_info_r;
   assign o_pm = pm_r;
 
 `ifndef SYNTHESIS

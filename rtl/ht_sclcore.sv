@@ -40,6 +40,7 @@ module ht_sclcore
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen0,
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen1,
     output logic [ROLE_W-1:0]           o_upd_role,
+    output logic                        o_upd_info,
     input  logic [  LIST-1:0][PM_W-1:0] i_pm,
 
     // crc and selection
@@ -652,6 +653,7 @@ module ht_sclcore
   assign o_upd_valid = upd_valid_r;
   assign o_upd_fork = upd_fork_r;
   assign o_upd_role = upd_role_r;
+  assign o_upd_info = upd_fork_r;
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
       o_upd_pen0[l] = PM_W'(pen0_r[l]);

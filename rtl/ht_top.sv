@@ -155,12 +155,14 @@ module ht_top
   logic [LIST-1:0][PM_W-1:0] upd_pen0;
   logic [LIST-1:0][PM_W-1:0] upd_pen1;
   logic [ROLE_W-1:0] upd_role;
+  logic upd_info;
   logic sel_valid;
   logic sel_fork;
   logic [LIST-1:0][LIST_W-1:0] sel_parent;
   logic [LIST-1:0] sel_bit;
   logic [LIST-1:0] sel_live;
   logic [ROLE_W-1:0] sel_role;
+  logic sel_info;
   logic [LIST-1:0][PM_W-1:0] pm;
   logic crc_start;
   logic [A_W-1:0] crc_a;
@@ -419,6 +421,7 @@ module ht_top
       .o_upd_pen0      (upd_pen0),
       .o_upd_pen1      (upd_pen1),
       .o_upd_role      (upd_role),
+      .o_upd_info      (upd_info),
       .i_pm            (pm),
       .o_crc_start     (crc_start),
       .o_crc_a         (crc_a),
@@ -455,6 +458,7 @@ module ht_top
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
       .i_upd_role  (upd_role),
+      .i_upd_info  (upd_info),
       .i_live      (live),
       .o_sel_valid (sel_valid),
       .o_sel_fork  (sel_fork),
@@ -462,6 +466,7 @@ module ht_top
       .o_sel_bit   (sel_bit),
       .o_sel_live  (sel_live),
       .o_sel_role  (sel_role),
+      .o_sel_info  (sel_info),
       .o_pm        (pm)
   );
 
@@ -479,6 +484,7 @@ module ht_top
       .i_sel_bit       (sel_bit),
       .i_sel_live      (sel_live),
       .i_sel_role      (sel_role),
+      .i_sel_info      (sel_info),
       .i_pm            (pm),
       .i_bits_valid    (bits_valid),
       .i_bits_count    (bits_count),

@@ -42,6 +42,7 @@ module tb_pmsort;
   logic [LIST-1:0] sel_bit;
   logic [LIST-1:0] sel_live;
   logic [ROLE_W-1:0] sel_role;
+  logic sel_info;
   logic [LIST-1:0][PM_W-1:0] pm;
 
   logic crc_start;
@@ -97,6 +98,7 @@ module tb_pmsort;
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
       .i_upd_role  (upd_role),
+      .i_upd_info  (upd_fork),
       .i_live      (sort_live),
       .o_sel_valid (sel_valid),
       .o_sel_fork  (sel_fork),
@@ -104,6 +106,7 @@ module tb_pmsort;
       .o_sel_bit   (sel_bit),
       .o_sel_live  (sel_live),
       .o_sel_role  (sel_role),
+      .o_sel_info  (sel_info),
       .o_pm        (pm)
   );
 
@@ -121,6 +124,7 @@ module tb_pmsort;
       .i_sel_bit       (sel_bit),
       .i_sel_live      (sel_live),
       .i_sel_role      (sel_role),
+      .i_sel_info      (sel_info),
       .i_pm            (pm),
       .i_bits_valid    (1'b0),
       .i_bits_count    ('0),

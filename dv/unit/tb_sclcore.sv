@@ -54,6 +54,8 @@ module tb_sclcore;
   logic [LIST-1:0][PM_W-1:0] upd_pen0;
   logic [LIST-1:0][PM_W-1:0] upd_pen1;
   logic [ROLE_W-1:0] upd_role;
+  logic upd_info;
+  logic sel_info;
   logic sel_valid;
   logic sel_fork;
   logic [LIST-1:0][LIST_W-1:0] sel_parent;
@@ -142,6 +144,7 @@ module tb_sclcore;
       .o_upd_pen0      (upd_pen0),
       .o_upd_pen1      (upd_pen1),
       .o_upd_role      (upd_role),
+      .o_upd_info      (upd_info),
       .i_pm            (pm),
       .o_crc_start     (crc_start),
       .o_crc_a         (crc_a),
@@ -178,6 +181,7 @@ module tb_sclcore;
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
       .i_upd_role  (upd_role),
+      .i_upd_info  (upd_info),
       .i_live      (live),
       .o_sel_valid (sel_valid),
       .o_sel_fork  (sel_fork),
@@ -185,6 +189,7 @@ module tb_sclcore;
       .o_sel_bit   (sel_bit),
       .o_sel_live  (sel_live),
       .o_sel_role  (sel_role),
+      .o_sel_info  (sel_info),
       .o_pm        (pm)
   );
 
@@ -202,6 +207,7 @@ module tb_sclcore;
       .i_sel_bit       (sel_bit),
       .i_sel_live      (sel_live),
       .i_sel_role      (sel_role),
+      .i_sel_info      (sel_info),
       .i_pm            (pm),
       .i_bits_valid    (bits_valid),
       .i_bits_count    (bits_count),
