@@ -306,7 +306,50 @@ module ht_frozen
   end
 
   // build datapath, clocked only while a build runs
-  ht_clkgate u_work_gate (
+  ht_clkgate #(
+      .FLOPS($bits(
+          {
+            punct_limit_r,
+            low_limit_r,
+            il_limit_r,
+            p1_cycle_r,
+            p1_pos_r,
+            p2_cycle_r,
+            p2_jinv_r,
+            p2_in_n_r,
+            p2_below_r,
+            p3_cycle_r,
+            p3_ok_r,
+            p4_cycle_r,
+            p4_ok_r,
+            p4_prefix_r,
+            p4_count_r,
+            p5_cycle_r,
+            p5_ok_r,
+            p5_prefix_r,
+            p5_total_r,
+            left_r,
+            r1_ok_r,
+            r1_il_r,
+            r2_keep_r,
+            r2_role_r,
+            r3_keep_r,
+            r3_role_r,
+            r3_prefix_r,
+            r3_count_r,
+            r4_keep_r,
+            r4_role_r,
+            r4_prefix_r,
+            r4_total_r,
+            role_base_r,
+            r5_row_r,
+            r5_rot_r,
+            r5_low_mask_r,
+            r5_high_mask_r,
+            split_flags_r
+          }
+      ))
+  ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
       .o_gclk(work_clk)
@@ -540,7 +583,9 @@ module ht_frozen
     logic [CRC_W-1:0] crc_init_r;
     logic [N_LOG_W-1:0] n_log_r;
 
-    ht_clkgate u_gate (
+    ht_clkgate #(
+        .FLOPS($bits({frozen_r, role_r, class_r, crc_init_r, n_log_r}))
+    ) u_gate (
         .i_clk (i_clk),
         .i_en  (i_bank_gate_en[b]),
         .o_gclk(bank_clk[b])

@@ -213,7 +213,34 @@ module ht_ratercv
   end
 
   // recovery datapath, clocked only while a candidate runs
-  ht_clkgate u_work_gate (
+  ht_clkgate #(
+      .FLOPS($bits(
+          {
+            a_llr_r,
+            a_pos_r,
+            a_add_r,
+            a_full_r,
+            a_last_r,
+            acc_r,
+            flush_group_r,
+            flush_add_r,
+            b_group_r,
+            b_add_r,
+            b_llr_r,
+            c_add_r,
+            c_llr_r,
+            c_block_r,
+            c_half_r,
+            c_quarter_r,
+            d_add_r,
+            d_llr_r,
+            d_old_r,
+            d_block_r,
+            d_half_r,
+            d_quarter_r
+          }
+      ))
+  ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
       .o_gclk(work_clk)
@@ -353,7 +380,9 @@ module ht_ratercv
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic [NMAX-1:0][LLR_W-1:0] llr_r;
 
-    ht_clkgate u_gate (
+    ht_clkgate #(
+        .FLOPS($bits(llr_r))
+    ) u_gate (
         .i_clk (i_clk),
         .i_en  (i_bank_gate_en[b]),
         .o_gclk(bank_clk[b])
@@ -372,7 +401,9 @@ module ht_ratercv
   end
 
   // read port, clocked only on reads and in reset
-  ht_clkgate u_rd_gate (
+  ht_clkgate #(
+      .FLOPS($bits(o_rd_data))
+  ) u_rd_gate (
       .i_clk (i_clk),
       .i_en  (i_rd_en || !i_rst_n),
       .o_gclk(rd_clk)
