@@ -12,8 +12,10 @@ rtl/ht_ccecache.sv
 rtl/ht_ratercv.sv
 rtl/ht_frozen.sv
 rtl/ht_sclpe.sv
+rtl/ht_sclsum.sv
 rtl/ht_scllane.sv
 rtl/ht_sclseq.sv
+rtl/ht_sclline.sv
 rtl/ht_sclcore.sv
 rtl/ht_pmsort.sv
 rtl/ht_crcsel.sv

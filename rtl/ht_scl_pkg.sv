@@ -9,6 +9,7 @@ package ht_scl_pkg;
   localparam int PE_GROUPS = 4;
   localparam int PE_GROUP = PE / PE_GROUPS;
   localparam int SUM_W = NMAX - 1;
+  localparam int NODE_SUM_W = LLR_W - 1 + $clog2(2 * PE);
 
   // cycles of one f or g step at stage k, also the rows of stage k - 1
   function automatic int step_chunks(int k);
@@ -64,6 +65,28 @@ package ht_scl_pkg;
     logic frozen;
     logic last;
     logic [ROLE_W-1:0] role;
+    logic node;
   } step_t;
+
+  // a node met on the way down that is decoded whole
+  function automatic logic node_whole(input node_class_e node_class,
+                                      input logic [STAGE_W-1:0] size_log);
+    unique case (node_class)
+      NODE_RATE0: return 1'b1;
+      NODE_REP: return size_log <= STAGE_W'(REP_MAX_LOG);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // information bits of a node decoded whole
+  function automatic logic [NODE_BITS_W-1:0] node_info_count(input node_class_e node_class,
+                                                             input logic [STAGE_W-1:0] size_log);
+    unique case (node_class)
+      NODE_REP: return NODE_BITS_W'(1);
+      NODE_RATE1: return NODE_BITS_W'(1) << size_log;
+      NODE_SPC: return (NODE_BITS_W'(1) << size_log) - NODE_BITS_W'(1);
+      default: return '0;
+    endcase
+  endfunction
 
 endpackage

@@ -26,10 +26,7 @@ module ht_sclcore
     output logic        [      ROLE_W-1:0]             o_role_idx,
     input  logic        [            15:0][ROLE_W-1:0] i_roles,
     output logic        [      NODE_W-1:0]             o_node_idx,
-    // node decoders are not built yet, so the class is not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  node_class_e                                i_node_class,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [       CRC_W-1:0]             i_crc_init,
 
     // sorter
@@ -72,22 +69,20 @@ module ht_sclcore
 );
 
 
+
   localparam int END_DELAY = 3;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(3);
-  localparam int LINE_LO_W = 16;
-  localparam int LINE_HI_W = 10;
-  localparam int LINE_FRAC_W = 8;
-  localparam int MIN_LEVEL1 = LIST / 2;
-  localparam int MIN_LEVEL2 = LIST / 4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
     S_RUN,
     S_FINAL,
+    S_ABORT,
     S_RESULT
   } state_e;
 
   typedef logic [7:0] stage_base_t[2**STAGE_W];
+  typedef logic [STEP_CHUNK_W-1:0] chunk_table_t[2**STAGE_W];
 
   function automatic stage_base_t stage_bases();
     stage_base_t bases;
@@ -95,7 +90,16 @@ module ht_sclcore
     return bases;
   endfunction
 
+  function automatic chunk_table_t last_chunks();
+    chunk_table_t table_out;
+    for (int k = 0; k < 2 ** STAGE_W; k++) begin
+      table_out[k] = (k >= 1 && k <= NMAX_LOG) ? STEP_CHUNK_W'(step_chunks(k) - 1) : '0;
+    end
+    return table_out;
+  endfunction
+
   localparam stage_base_t CHUNK_BASE = stage_bases();
+  localparam chunk_table_t LAST_CHUNK = last_chunks();
 
   // two's complement to sign and magnitude
   function automatic logic [LLR_W-1:0] to_sign_mag(input logic [LLR_W-1:0] x);
@@ -103,10 +107,6 @@ module ht_sclcore
     mag = x[LLR_W-1] ? (~x[LLR_W-2:0] + 1'b1) : x[LLR_W-2:0];
     if (x[LLR_W-1] && mag == '0) mag = '1;
     return {x[LLR_W-1], mag};
-  endfunction
-
-  function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
-    return (b < a) ? b : a;
   endfunction
 
   // pass control
@@ -124,10 +124,15 @@ module ht_sclcore
   logic [LIST-1:0] lane_on;
   logic [N_LOG_W-1:0] n_log;
   logic pass_go;
-  logic fork_go;
-  logic abort_go;
   logic final_go;
-  logic fork_answer;
+
+  // answers of the crc unit
+  logic answer;
+  logic answer_go;
+  logic abort_go;
+  logic bit_go;
+  logic copy_go;
+  logic resume;
 
   // sequencer
   logic step_valid;
@@ -135,6 +140,19 @@ module ht_sclcore
   logic step_go;
   step_t step;
   logic step_chan;
+
+  // node decoded whole, described by the sequencer from its read step on
+  node_class_e node_class;
+  logic [STAGE_W-1:0] node_log;
+  logic [LEAF_W-1:0] node_first;
+  logic [LEAF_W-1:0] node_last;
+  logic node_final;
+  logic [NODE_BITS_MAX-1:0][ROLE_W-1:0] node_roles;
+  logic [NODE_BITS_W-1:0] node_count;
+  logic node_busy_r;
+  logic node_rep;
+  logic node_rate0;
+  logic [STAGE_W-1:0] unit_log_r;
 
   // pointer table, entry s - 1 names the copy that holds stage s
   logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_r;
@@ -161,6 +179,9 @@ module ht_sclcore
   logic p2_valid_r;
   step_op_e p2_op_r;
   logic p2_leaf_r;
+  logic p2_node_r;
+  logic p2_first_r;
+  logic p2_end_r;
   logic p2_frozen_r;
   logic p2_last_r;
   logic [SUM_SRC_W-1:0] p2_sum_src_r;
@@ -169,9 +190,25 @@ module ht_sclcore
   logic leaf_p2;
   logic frozen_dec;
 
+  // node sums, two cycles in every lane and the chunk sum here
+  logic sum_en;
+  logic [2*PE-1:0] sum_mask;
+  logic [1:0] sum_valid_r;
+  logic [1:0] sum_first_r;
+  logic [1:0] sum_end_r;
+  logic [LIST-1:0] lane_sum_valid;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic sum_done;
+
   // decisions
   logic [LEAF_W-1:0] dec_leaf_r;
   logic [ROLE_W-1:0] dec_role_r;
+  logic [LEAF_W-1:0] dec_first;
+  logic [LEAF_W-1:0] dec_last;
+  logic [ROLE_W-1:0] dec_role;
+  logic zero_dec;
+  logic rate0_dec;
   logic [NMAX_LOG-1:0] sums_touch;
   logic [NMAX_LOG-1:0] sums_clear;
   logic [SUM_W-1:0] sums_mask;
@@ -180,15 +217,19 @@ module ht_sclcore
   logic [LIST-1:0][SUM_W-1:0] sums;
   logic [LIST-1:0][SUM_W-1:0] sums_from;
   logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
   logic [LIST-1:0][A_MAX-1:0] payload;
   logic [LIST-1:0][A_MAX-1:0] pay_from;
-  logic [LIST-1:0] dec_bit;
+  logic [LIST-1:0][A_MAX-1:0] pay_bits;
+  logic [LIST-1:0] pay_we;
 
   // sorter and crc interface
   logic upd_valid_r;
   logic upd_fork_r;
-  logic [LIST-1:0][LLR_W-2:0] pen0_r;
-  logic [LIST-1:0][LLR_W-2:0] pen1_r;
+  logic upd_info_r;
+  logic upd_check_r;
+  logic [LIST-1:0][PM_W-1:0] pen0_r;
+  logic [LIST-1:0][PM_W-1:0] pen1_r;
   logic [ROLE_W-1:0] upd_role_r;
   logic fork_wait_r;
   logic fork_last_r;
@@ -197,43 +238,36 @@ module ht_sclcore
   logic [K_W-1:0] depth_r;
   logic result_valid_r;
   pass_result_t result_r;
+  logic [PM_W-1:0] abort_metric_r;
+  logic [K_W-1:0] abort_depth_r;
 
-  // metric line check
+  // metric line
   logic plain_seen_r;
   logic chk_in;
-  logic [K_W-1:0] chk_in_depth;
-  logic [LIST-1:0][PM_W-1:0] chk_in_pm;
-  logic chk1_valid_r;
-  logic [K_W-1:0] chk1_depth_r;
-  logic [MIN_LEVEL1-1:0][PM_W-1:0] chk1_min_r;
-  logic chk2_valid_r;
-  logic [K_W-1:0] chk2_depth_r;
-  logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [LINE_LO_W-1:0] chk2_line_lo_r;
-  logic chk3_valid_r;
-  logic [K_W-1:0] chk3_depth_r;
-  logic [PM_W-1:0] chk3_metric_r;
-  logic chk3_cross_r;
-  logic [LINE_LO_W-1:0] line_lo_r;
-  logic line_carry_r;
-  logic [LINE_HI_W-1:0] line_hi_r;
-  logic [LINE_LO_W:0] line_lo_sum;
-  logic [PM_W-1:0] line_bound;
-  logic line_bound_over;
+  logic line_busy;
+  logic line_done_check;
+  logic line_in_line;
   logic line_go;
-  logic line_hit_r;
+  logic line_hit;
+  logic [PM_W-1:0] line_metric;
+  logic [K_W-1:0] line_depth;
   logic line_stop;
   logic line_done;
-  logic [PM_W-1:0] line_metric_r;
-  logic [K_W-1:0] line_depth_r;
 
   assign n_log = cfg_r.code.n_log;
   assign lane_on = active_r & live_r;
   assign pass_go = i_pass_valid && pass_ready_r;
-  assign fork_answer = (state_r == S_RUN) && i_upd_valid;
-  assign fork_go = fork_answer && !i_abort && !line_stop;
-  assign abort_go = fork_answer && i_abort && !line_stop;
   assign final_go = (state_r == S_FINAL) && i_final_valid;
+
+  // every answer ends a leaf fork or a repetition node; a crossing of the line drops it
+  assign answer = (state_r == S_RUN) && i_upd_valid;
+  assign answer_go = answer && !i_abort && !line_stop;
+  assign abort_go = answer && i_abort && !line_stop;
+  assign bit_go = answer_go;
+  assign copy_go = answer_go;
+
+  assign node_rep = node_busy_r && node_class == NODE_REP;
+  assign node_rate0 = node_busy_r && node_class == NODE_RATE0;
 
   // pass state
   always_ff @(posedge i_clk) begin
@@ -262,13 +296,18 @@ module ht_sclcore
           end
         end
         S_RUN: begin
-          if (abort_go || line_done) state_r <= S_RESULT;
-          else if ((fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop))
+          if (line_done) state_r <= S_RESULT;
+          else if (abort_go) state_r <= S_ABORT;
+          else if ((answer_go && (node_busy_r ? node_final : fork_last_r))
+              || (end_cnt_r == 2'd1 && !line_stop))
             state_r <= S_FINAL;
-          if (fork_go) live_r <= i_live;
+          if (answer_go) live_r <= i_live;
         end
         S_FINAL: begin
           if (i_final_valid) state_r <= S_RESULT;
+        end
+        S_ABORT: begin
+          if (line_done_check) state_r <= S_RESULT;
         end
         S_RESULT: begin
           if (i_result_ready) begin
@@ -291,23 +330,51 @@ module ht_sclcore
       .i_frz_bits  (i_frz_bits),
       .o_role_idx  (o_role_idx),
       .i_roles     (i_roles),
+      .o_node_idx  (o_node_idx),
+      .i_node_class(i_node_class),
       .o_step_valid(step_valid),
       .o_step_wait (step_wait),
       .o_step      (step),
-      .i_step_go   (step_go)
+      .i_step_go   (step_go),
+      .o_node_class(node_class),
+      .o_node_log  (node_log),
+      .o_node_first(node_first),
+      .o_node_last (node_last),
+      .o_node_final(node_final),
+      .o_node_roles(node_roles),
+      .o_node_count(node_count)
   );
 
-  // issue stage: the step leaves when a fork it waits for is answered
-  assign step_go   = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || fork_go);
+  // issue stage: a step held behind a leaf or node leaves once that is decided
+  assign resume = answer_go || (upd_valid_r && upd_check_r && node_rate0);
+  assign step_go = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || resume);
   assign step_chan = (step.stage == STAGE_W'(n_log));
+
+  // node in progress, from its read step until it is decided
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_busy_r <= 1'b0;
+      unit_log_r  <= '0;
+    end else if (pass_go) begin
+      node_busy_r <= 1'b0;
+      unit_log_r  <= '0;
+    end else begin
+      if (step_go && step.node) node_busy_r <= 1'b1;
+      else if (resume) node_busy_r <= 1'b0;
+
+      if (step_go && step.node) unit_log_r <= step.stage;
+      else if (chk_in) unit_log_r <= '0;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      ptr_from[l]  = fork_go ? ptr_r[i_upd_parent[l]] : ptr_r[l];
+      ptr_from[l]  = copy_go ? ptr_r[i_upd_parent[l]] : ptr_r[l];
       step_copy[l] = '0;
       for (int s = 0; s < MEM_STAGES; s++) begin
         // a step at stage k writes stage k - 1 of every lane's own copy
-        ptr_nxt[l][s] = (step_go && step.stage == STAGE_W'(s + 2)) ? LIST_W'(l) : ptr_from[l][s];
+        ptr_nxt[l][s] = (step_go && !step.node && step.stage == STAGE_W'(s + 2))
+            ? LIST_W'(l) : ptr_from[l][s];
         if (step.stage == STAGE_W'(s + 1)) step_copy[l] = ptr_from[l][s];
       end
     end
@@ -320,7 +387,7 @@ module ht_sclcore
       for (int l = 0; l < LIST; l++) begin
         for (int s = 0; s < MEM_STAGES; s++) ptr_r[l][s] <= LIST_W'(l);
       end
-    end else if (fork_go || step_go) begin
+    end else if (copy_go || step_go) begin
       for (int l = 0; l < LIST; l++) begin
         if (active_r[l]) ptr_r[l] <= ptr_nxt[l];
       end
@@ -385,6 +452,9 @@ module ht_sclcore
       p2_valid_r <= 1'b0;
       p2_op_r <= OP_F;
       p2_leaf_r <= 1'b0;
+      p2_node_r <= 1'b0;
+      p2_first_r <= 1'b0;
+      p2_end_r <= 1'b0;
       p2_frozen_r <= 1'b0;
       p2_last_r <= 1'b0;
       p2_sum_src_r <= '0;
@@ -395,13 +465,16 @@ module ht_sclcore
       p2_valid_r <= p1_valid_r;
       if (p1_valid_r) begin
         p2_op_r <= p1_step_r.op;
-        p2_leaf_r <= p1_step_r.stage == STAGE_W'(1);
+        p2_leaf_r <= p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node;
+        p2_node_r <= p1_step_r.node;
+        p2_first_r <= p1_step_r.chunk == '0;
+        p2_end_r <= p1_step_r.chunk == LAST_CHUNK[p1_step_r.stage];
         p2_frozen_r <= p1_step_r.frozen;
         p2_last_r <= p1_step_r.last;
         p2_sum_src_r <= SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
-        p2_wr_row_r <= (p1_step_r.stage > STAGE_W'(1))
+        p2_wr_row_r <= (p1_step_r.stage > STAGE_W'(1) && !p1_step_r.node)
             ? WR_ROWS'(1) << (CHUNK_BASE[p1_step_r.stage] - 8'd1 + 8'(p1_step_r.chunk)) : '0;
-        if (p1_step_r.stage == STAGE_W'(1)) begin
+        if (p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node) begin
           dec_leaf_r <= p1_step_r.leaf;
           dec_role_r <= p1_step_r.role;
         end
@@ -409,31 +482,63 @@ module ht_sclcore
     end
   end
 
-  // leaf decisions and partial-sum masks
+  // node read: a rate-0 or repetition node sums its llrs, masked to the node's own entries
+  assign sum_en = p2_valid_r && p2_node_r && (node_class == NODE_RATE0 || node_class == NODE_REP);
+
+  always_comb begin
+    for (int i = 0; i < PE; i++) begin
+      sum_mask[i] = (32'd1 << node_log) > 32'(2 * i);
+      sum_mask[PE+i] = sum_mask[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= '0;
+      sum_first_r <= '0;
+      sum_end_r   <= '0;
+    end else begin
+      sum_valid_r <= {sum_valid_r[0], sum_en && !pass_go};
+      sum_first_r <= {sum_first_r[0], p2_first_r};
+      sum_end_r   <= {sum_end_r[0], p2_end_r};
+    end
+  end
+
+  assign sum_done = sum_valid_r[1] && sum_end_r[1];
+
+  // leaf decisions, node decisions and partial-sum masks
   assign leaf_p2 = p2_valid_r && p2_leaf_r;
   assign frozen_dec = leaf_p2 && p2_frozen_r;
+  assign rate0_dec = upd_valid_r && upd_check_r && node_rate0;
+  assign zero_dec = frozen_dec || rate0_dec;
+  assign dec_first = node_busy_r ? node_first : dec_leaf_r;
+  assign dec_last = node_busy_r ? node_last : dec_leaf_r;
+  assign dec_role = node_busy_r ? node_roles[0] : dec_role_r;
 
   always_comb begin
     for (int s = 0; s < NMAX_LOG; s++) begin
-      sums_touch[s] = !dec_leaf_r[s];
-      sums_clear[s] = (dec_leaf_r & LEAF_W'((1 << s) - 1)) == '0;
+      sums_touch[s] = !dec_last[s];
+      sums_clear[s] = (dec_first & LEAF_W'((1 << s) - 1)) == '0;
       for (int j = 0; j < 2 ** s; j++) begin
-        sums_mask[2**s-1+j] = (dec_leaf_r & LEAF_W'(j)) == LEAF_W'(j);
+        sums_mask[2**s-1+j] = (dec_last & LEAF_W'(j)) == LEAF_W'(j);
       end
     end
     for (int j = 0; j < A_MAX; j++) begin
-      pay_onehot[j] = (dec_role_r == ROLE_W'(j)) && (ROLE_W'(j) < ROLE_W'(cfg_r.code.a));
+      a_mask[j] = ROLE_W'(j) < ROLE_W'(cfg_r.code.a);
+      pay_onehot[j] = bit_go && (dec_role == ROLE_W'(j)) && a_mask[j];
     end
   end
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      sums_from[l] = fork_go ? sums[i_upd_parent[l]] : sums[l];
-      pay_from[l]  = payload[i_upd_parent[l]];
-      dec_bit[l]   = fork_go && i_upd_bit[l];
+      sums_from[l] = copy_go ? sums[i_upd_parent[l]] : sums[l];
+      pay_from[l] = copy_go ? payload[i_upd_parent[l]] : payload[l];
+      beta[l] = {NODE_BITS_MAX{bit_go && i_upd_bit[l]}};
+      pay_bits[l] = {A_MAX{i_upd_bit[l]}};
+      pay_we[l] = copy_go && active_r[l];
       for (int s = 0; s < NMAX_LOG; s++) begin
         sums_we[l][s] = sums_touch[s]
-            && ((fork_go && active_r[l]) || (frozen_dec && lane_on[l] && sums_clear[s]));
+            && ((copy_go && active_r[l]) || (zero_dec && lane_on[l] && sums_clear[s]));
       end
     end
   end
@@ -453,27 +558,37 @@ module ht_sclcore
         .i_opd_b     (opd_b[l]),
         .i_op        (p2_op_r),
         .i_sum_src   (p2_sum_src_r),
-        .i_wr_en     (p2_valid_r && lane_on[l]),
+        .i_wr_en     (p2_valid_r && !p2_node_r && lane_on[l]),
         .i_wr_row    (p2_wr_row_r),
         .o_leaf      (leaf_llr[l]),
+        .i_sum_en    (sum_en && lane_on[l]),
+        .i_sum_mask  (sum_mask),
+        .o_sum_valid (lane_sum_valid[l]),
+        .o_sum_neg   (sum_neg[l]),
+        .o_sum_pos   (sum_pos[l]),
+        .i_node_log  (node_log),
+        .o_node_llr  (),
         .i_sums_we   (sums_we[l]),
         .i_sums_from (sums_from[l]),
         .i_sums_mask (sums_mask),
         .i_sums_clear(sums_clear),
-        .i_bit       (dec_bit[l]),
+        .i_beta      (beta[l]),
         .o_sums      (sums[l]),
-        .i_pay_we    (fork_go && active_r[l]),
+        .i_pay_we    (pay_we[l]),
         .i_pay_from  (pay_from[l]),
         .i_pay_onehot(pay_onehot),
+        .i_pay_bits  (pay_bits[l]),
         .o_payload   (payload[l])
     );
   end
 
-  // leaf updates to the sorter
+  // updates to the sorter: a leaf, or a node once its last chunk is summed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
       upd_fork_r <= 1'b0;
+      upd_info_r <= 1'b0;
+      upd_check_r <= 1'b0;
       pen0_r <= '0;
       pen1_r <= '0;
       upd_role_r <= '0;
@@ -483,162 +598,119 @@ module ht_sclcore
       end_r <= 1'b0;
       depth_r <= '0;
     end else begin
-      upd_valid_r <= leaf_p2 && !line_stop;
+      upd_valid_r <= (leaf_p2 || sum_done) && (state_r == S_RUN) && !line_stop;
       if (leaf_p2) begin
-        upd_fork_r <= !p2_frozen_r;
-        upd_role_r <= dec_role_r;
+        upd_fork_r  <= !p2_frozen_r;
+        upd_info_r  <= !p2_frozen_r;
+        upd_check_r <= p2_frozen_r;
+        upd_role_r  <= dec_role_r;
         for (int l = 0; l < LIST; l++) begin
-          pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? leaf_llr[l][LLR_W-2:0] : '0;
+          pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
           pen1_r[l] <= (lane_on[l] && !p2_frozen_r && !leaf_llr[l][LLR_W-1])
-              ? leaf_llr[l][LLR_W-2:0] : '0;
+              ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
         end
         fork_last_r <= p2_last_r;
+      end else if (sum_valid_r[1]) begin
+        upd_fork_r  <= node_class == NODE_REP;
+        upd_info_r  <= node_class == NODE_REP;
+        upd_check_r <= node_class == NODE_RATE0;
+        upd_role_r  <= node_roles[0];
+        for (int l = 0; l < LIST; l++) begin
+          pen0_r[l] <= !lane_on[l] ? '0 : (sum_first_r[1] ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
+          pen1_r[l] <= (!lane_on[l] || node_class != NODE_REP) ? '0
+              : (sum_first_r[1] ? '0 : pen1_r[l]) + PM_W'(sum_pos[l]);
+        end
       end
 
-      if (upd_valid_r && upd_fork_r) fork_wait_r <= 1'b1;
+      if ((upd_valid_r && upd_fork_r)) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
-      if (frozen_dec && p2_last_r && !line_stop) end_cnt_r <= 2'(END_DELAY);
+      if (((frozen_dec && p2_last_r) || (sum_done && node_class == NODE_RATE0 && node_final))
+          && (state_r == S_RUN) && !line_stop)
+        end_cnt_r <= 2'(END_DELAY);
       else if (end_cnt_r != '0) end_cnt_r <= end_cnt_r - 2'd1;
-      end_r <= (fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop);
+      end_r <= (answer_go && (node_busy_r ? node_final : fork_last_r))
+          || (end_cnt_r == 2'd1 && !line_stop);
 
       if (pass_go) depth_r <= '0;
-      else if (fork_go) depth_r <= i_depth;
+      else if (answer_go) depth_r <= i_depth;
     end
   end
 
-  // metric line, one check per leaf once its update shows on i_pm
-  assign chk_in = (state_r == S_RUN) && (plain_seen_r || (fork_answer && !i_abort));
-  assign chk_in_depth = plain_seen_r ? depth_r : i_depth;
-  always_comb begin
-    for (int l = 0; l < LIST; l++) chk_in_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
-  end
-
-  // 256 o + i s, the carry reaches the upper part one cycle after the add
-  assign line_lo_sum = {1'b0, line_lo_r} + {1'b0, cfg_r.line.slope};
-  assign line_bound = {
-    line_hi_r[LINE_LO_W-LINE_FRAC_W-1:0], chk2_line_lo_r[LINE_LO_W-1:LINE_FRAC_W]
-  };
-  assign line_bound_over = |line_hi_r[LINE_HI_W-1:LINE_LO_W-LINE_FRAC_W];
+  // metric line, one check at the end of every leaf and node once its metrics show
+  assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_lo_r <= '0;
-      line_carry_r <= 1'b0;
-      line_hi_r <= '0;
-    end else if (pass_go) begin
-      line_lo_r <= {i_pass_cfg.line.offset[LINE_FRAC_W-1:0], LINE_FRAC_W'(0)};
-      line_carry_r <= 1'b0;
-      line_hi_r <= LINE_HI_W'(i_pass_cfg.line.offset[PM_W-1:LINE_FRAC_W]);
-    end else begin
-      if (chk_in) line_lo_r <= line_lo_sum[LINE_LO_W-1:0];
-      line_carry_r <= chk_in && line_lo_sum[LINE_LO_W];
-      line_hi_r <= line_hi_r + LINE_HI_W'(line_carry_r);
-    end
+    if (!i_rst_n) plain_seen_r <= 1'b0;
+    else plain_seen_r <= upd_valid_r && upd_check_r;
   end
 
-  // min tree, its last level also compares both halves with the line
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      plain_seen_r <= 1'b0;
-      chk1_valid_r <= 1'b0;
-      chk2_valid_r <= 1'b0;
-      chk3_valid_r <= 1'b0;
-    end else begin
-      plain_seen_r <= upd_valid_r && !upd_fork_r;
-      chk1_valid_r <= chk_in && !pass_go;
-      chk2_valid_r <= chk1_valid_r && !pass_go;
-      chk3_valid_r <= chk2_valid_r && !pass_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk1_depth_r <= '0;
-      chk1_min_r <= '0;
-      chk2_depth_r <= '0;
-      chk2_min_r <= '0;
-      chk2_line_lo_r <= '0;
-      chk3_depth_r <= '0;
-      chk3_metric_r <= '0;
-      chk3_cross_r <= 1'b0;
-    end else begin
-      if (chk_in) begin
-        chk1_depth_r <= chk_in_depth;
-        for (int j = 0; j < MIN_LEVEL1; j++) begin
-          chk1_min_r[j] <= pm_min(chk_in_pm[2*j], chk_in_pm[2*j+1]);
-        end
-      end
-      if (chk1_valid_r) begin
-        chk2_depth_r   <= chk1_depth_r;
-        chk2_line_lo_r <= line_lo_r;
-        for (int j = 0; j < MIN_LEVEL2; j++) begin
-          chk2_min_r[j] <= pm_min(chk1_min_r[2*j], chk1_min_r[2*j+1]);
-        end
-      end
-      if (chk2_valid_r) begin
-        chk3_depth_r <= chk2_depth_r;
-        chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
-        chk3_cross_r <= !line_bound_over && chk2_min_r[0] > line_bound
-            && chk2_min_r[1] > line_bound;
-      end
-    end
-  end
+  ht_sclline u_line (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (pass_go),
+      .i_line       (i_pass_cfg.line),
+      .i_enable     (state_r == S_RUN || state_r == S_FINAL),
+      .i_size_log   (unit_log_r),
+      .i_check      (chk_in),
+      .i_check_abort(!plain_seen_r && i_abort),
+      .i_check_depth(plain_seen_r ? depth_r : i_depth),
+      .i_pm         (i_pm),
+      .i_live       (i_live),
+      .o_busy       (line_busy),
+      .o_done       (line_done_check),
+      .o_in_line    (line_in_line),
+      .o_stop       (line_go),
+      .o_hit        (line_hit),
+      .o_metric     (line_metric),
+      .o_depth      (line_depth)
+  );
 
   // the first crossing stops the walk, a fork in flight still completes
-  assign line_go = chk3_valid_r && chk3_cross_r && !line_hit_r
-      && (state_r == S_RUN || state_r == S_FINAL);
-  assign line_stop = line_go || line_hit_r;
+  assign line_stop = line_go || line_hit;
   assign line_done = (state_r == S_RUN) && line_stop && !upd_valid_r
       && (!fork_wait_r || i_upd_valid);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_hit_r <= 1'b0;
-      line_metric_r <= '0;
-      line_depth_r <= '0;
-    end else if (pass_go) begin
-      line_hit_r <= 1'b0;
-    end else if (line_go) begin
-      line_hit_r <= 1'b1;
-      line_metric_r <= chk3_metric_r;
-      line_depth_r <= chk3_depth_r;
-    end
-  end
-
   // result
-  always_comb begin
-    for (int j = 0; j < A_MAX; j++) a_mask[j] = ROLE_W'(j) < ROLE_W'(cfg_r.code.a);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
       result_r <= '0;
-    end else if (abort_go) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.crc_abort <= 1'b1;
-      result_r.metric <= i_pm[0];
-      result_r.depth <= i_depth;
-    end else if (line_done || (final_go && line_stop)) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.line_abort <= 1'b1;
-      result_r.metric <= line_hit_r ? line_metric_r : chk3_metric_r;
-      result_r.depth <= line_hit_r ? line_depth_r : chk3_depth_r;
-    end else if (final_go) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.found <= i_final_found;
-      result_r.metric <= i_final_metric;
-      result_r.depth <= depth_r;
-      if (i_final_found) begin
-        result_r.rnti_idx <= i_final_rnti_idx;
-        result_r.payload  <= payload[i_final_lane] & a_mask;
+      abort_metric_r <= '0;
+      abort_depth_r <= '0;
+    end else begin
+      if (abort_go) begin
+        abort_metric_r <= i_pm[0];
+        abort_depth_r  <= i_depth;
       end
-    end else if (result_valid_r && i_result_ready) begin
-      result_valid_r <= 1'b0;
+
+      if ((state_r == S_ABORT) && line_done_check) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.crc_abort <= 1'b1;
+        result_r.in_line <= line_in_line;
+        result_r.metric <= abort_metric_r;
+        result_r.depth <= abort_depth_r;
+      end else if (line_done || (final_go && line_stop)) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.line_abort <= 1'b1;
+        result_r.metric <= line_metric;
+        result_r.depth <= line_depth;
+      end else if (final_go) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.found <= i_final_found;
+        result_r.in_line <= 1'b1;
+        result_r.metric <= i_final_metric;
+        result_r.depth <= depth_r;
+        if (i_final_found) begin
+          result_r.rnti_idx <= i_final_rnti_idx;
+          result_r.payload  <= payload[i_final_lane] & a_mask;
+        end
+      end else if (result_valid_r && i_result_ready) begin
+        result_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -646,20 +718,15 @@ module ht_sclcore
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
   assign o_tab_bank = cfg_r.bank;
-  assign o_node_idx = '0;
 
   assign o_sort_start = start_r;
   assign o_sort_list8 = cfg_r.list8;
   assign o_upd_valid = upd_valid_r;
   assign o_upd_fork = upd_fork_r;
   assign o_upd_role = upd_role_r;
-  assign o_upd_info = upd_fork_r;
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      o_upd_pen0[l] = PM_W'(pen0_r[l]);
-      o_upd_pen1[l] = PM_W'(pen1_r[l]);
-    end
-  end
+  assign o_upd_info = upd_info_r;
+  assign o_upd_pen0 = pen0_r;
+  assign o_upd_pen1 = pen1_r;
 
   assign o_crc_start = start_r;
   assign o_crc_a = cfg_r.code.a;
@@ -668,7 +735,6 @@ module ht_sclcore
   assign o_crc_init = crc_init_r;
   assign o_end = end_r;
 
-  // node decoders come later, no information bits leave here yet
   assign o_bits_valid = 1'b0;
   assign o_bits_count = '0;
   assign o_bits_roles = '0;
@@ -697,6 +763,14 @@ module ht_sclcore
       i_upd_valid |-> !p1_valid_r && !p2_valid_r && !upd_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end |-> !fork_wait_r);
 
+  // a node holds the walk until it is decided, and its sums never meet a leaf update
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      node_busy_r && step_go |-> step.node || resume);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(leaf_p2 && sum_valid_r[1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_en |-> node_busy_r && (step_wait || !step_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sum_valid_r[1] |-> lane_sum_valid == lane_on);
+
   // pointers of a pass name only lanes below the list size
   for (genvar l = 0; l < LIST; l++) begin : g_ptr_check
     for (genvar s = 0; s < MEM_STAGES; s++) begin : g_stage
@@ -705,70 +779,31 @@ module ht_sclcore
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_bits_valid);
-
-  // metric line: a shadow of the rule in plain integers, carried along the check stages
-  localparam int LINE_W = LINE_HI_W + LINE_LO_W;
-  int unsigned chk_count_r;
-  logic [LINE_W-1:0] line_expect;
-  logic [PM_W-1:0] min_expect;
-  logic [2:0][LINE_W-1:0] line_expect_r;
-  logic [2:0][PM_W-1:0] min_expect_r;
-
-  always_comb begin
-    line_expect = LINE_W'(cfg_r.line.offset) * LINE_W'(256)
-        + LINE_W'(chk_count_r + 1) * LINE_W'(cfg_r.line.slope);
-    min_expect = PM_SAT;
-    for (int l = 0; l < LIST; l++) if (chk_in_pm[l] < min_expect) min_expect = chk_in_pm[l];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || pass_go) chk_count_r <= 0;
-    else if (chk_in) chk_count_r <= chk_count_r + 1;
-    line_expect_r <= {line_expect_r[1:0], line_expect};
-    min_expect_r  <= {min_expect_r[1:0], min_expect};
-  end
-
-  a_line_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk2_valid_r |-> {line_hi_r, chk2_line_lo_r} == line_expect_r[1]);
-  a_line_min :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
-  a_line_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_cross_r == ({2'b00, chk3_metric_r, 8'h00} > line_expect_r[2]));
-
-  // one check a cycle, in order, and every leaf before a fork is settled when it answers, so a
-  // crc abort never overtakes the crossing of an earlier leaf
+  // every check is settled before a fork answer, so a crc abort never hides an earlier crossing
   a_line_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(plain_seen_r && i_upd_valid));
-  a_line_plain_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) plain_seen_r |-> state_r == S_RUN);
   a_line_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> !chk1_valid_r && !chk2_valid_r && !chk3_valid_r);
-  a_line_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk_in |-> chk_count_r < (32'd1 << n_log));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> !line_busy);
 
   // after a crossing nothing new is issued and the pass ends once the sorter is idle
   a_line_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_hit_r && state_r != S_IDLE |-> !o_upd_valid && !o_end);
+      line_hit && state_r != S_IDLE |-> !o_upd_valid && !o_end);
   a_line_walk_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_hit_r && state_r == S_RUN |-> !step_valid);
-  a_line_default :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cfg_r.line == line_t'(LINE_DEFAULT) |-> !line_go);
+      line_hit && state_r == S_RUN |-> !step_valid);
   a_line_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && o_result.line_abort |-> !o_result.found && !o_result.crc_abort
-          && o_result.rnti_idx == '0 && o_result.payload == '0);
+          && !o_result.in_line && o_result.rnti_idx == '0 && o_result.payload == '0);
   a_result_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_RESULT |-> !i_upd_valid && !o_upd_valid && !o_end);
+  a_abort_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_ABORT |-> !o_upd_valid && !o_end && !step_go);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_bits_valid);
 `endif
 
 endmodule

@@ -25,18 +25,28 @@ module ht_scllane
     input  logic     [  WR_ROWS-1:0] i_wr_row,
     output logic     [    LLR_W-1:0] o_leaf,
 
+    // node read: penalty sums, and the llrs of a rate-1 or spc node in node order
+    input  logic                                i_sum_en,
+    input  logic [         2*PE-1:0]            i_sum_mask,
+    output logic                                o_sum_valid,
+    output logic [   NODE_SUM_W-1:0]            o_sum_neg,
+    output logic [   NODE_SUM_W-1:0]            o_sum_pos,
+    input  logic [      STAGE_W-1:0]            i_node_log,
+    output logic [NODE_BITS_MAX-1:0][LLR_W-1:0] o_node_llr,
+
     // partial sums, stage s at bits 2^s - 1 .. 2^(s+1) - 2
     input  logic [NMAX_LOG-1:0] i_sums_we,
     input  logic [   SUM_W-1:0] i_sums_from,
     input  logic [   SUM_W-1:0] i_sums_mask,
     input  logic [NMAX_LOG-1:0] i_sums_clear,
-    input  logic                i_bit,
+    input  logic [NODE_BITS_MAX-1:0] i_beta,
     output logic [   SUM_W-1:0] o_sums,
 
     // payload
     input  logic             i_pay_we,
     input  logic [A_MAX-1:0] i_pay_from,
     input  logic [A_MAX-1:0] i_pay_onehot,
+    input  logic [A_MAX-1:0] i_pay_bits,
     output logic [A_MAX-1:0] o_payload
 );
 
@@ -58,7 +68,9 @@ module ht_scllane
       logic gclk;
       logic [LLRS-1:0][LLR_W-1:0] row;
 
-      ht_clkgate u_gate (
+      ht_clkgate #(
+          .FLOPS(LLRS * LLR_W)
+      ) u_gate (
           .i_clk (i_clk),
           .i_en  (i_gate_en & i_wr_en & i_wr_row[wr_index(s+1, r)]),
           .o_gclk(gclk)
@@ -100,7 +112,9 @@ module ht_scllane
     logic [PE_GROUP-1:0][LLR_W-1:0] a;
     logic [PE_GROUP-1:0][LLR_W-1:0] b;
 
-    ht_clkgate u_gate (
+    ht_clkgate #(
+        .FLOPS(2 * PE_GROUP * LLR_W)
+    ) u_gate (
         .i_clk (i_clk),
         .i_en  (i_gate_en & i_opd_en & i_opd_groups[grp] & i_pe_gate_en[grp]),
         .o_gclk(gclk)
@@ -145,6 +159,32 @@ module ht_scllane
 
   assign o_leaf = pe_llr[0];
 
+  // node sums from the operand registers of the node read
+  ht_sclsum u_sum (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_gate_en(i_gate_en),
+      .i_en     (i_sum_en),
+      .i_mask   (i_sum_mask),
+      .i_a      (opd_a),
+      .i_b      (opd_b),
+      .o_valid  (o_sum_valid),
+      .o_neg    (o_sum_neg),
+      .o_pos    (o_sum_pos)
+  );
+
+  // a node of 2^t llrs has its first half in a and its second half in b
+  always_comb begin
+    for (int i = 0; i < NODE_BITS_MAX; i++) begin
+      o_node_llr[i] = '0;
+      for (int t = 1; t <= RATE1_MAX_LOG; t++) begin
+        if (i_node_log == STAGE_W'(t) && i < 2 ** t) begin
+          o_node_llr[i] = (i < 2 ** (t - 1)) ? opd_a[i] : opd_b[i-2**(t-1)];
+        end
+      end
+    end
+  end
+
   // partial sums, one clock gate per stage
   for (genvar s = 0; s < NMAX_LOG; s++) begin : g_sums
     localparam int BASE = 2 ** s - 1;
@@ -152,15 +192,22 @@ module ht_scllane
     logic gclk;
     logic [SIZE-1:0] bits;
 
-    ht_clkgate u_gate (
+    ht_clkgate #(
+        .FLOPS(SIZE)
+    ) u_gate (
         .i_clk (i_clk),
         .i_en  (i_gate_en & i_sums_we[s]),
         .o_gclk(gclk)
     );
 
+    // the code bits of a node repeat every 2^s bits of a wider stage
+    logic [SIZE-1:0] beta;
+    for (genvar j = 0; j < SIZE; j++) begin : g_beta
+      assign beta[j] = i_beta[j%NODE_BITS_MAX];
+    end
+
     always_ff @(posedge gclk) begin
-      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
-          ^ (i_sums_mask[BASE+:SIZE] & {SIZE{i_bit}});
+      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}}) ^ (i_sums_mask[BASE+:SIZE] & beta);
     end
 
     assign o_sums[BASE+:SIZE] = bits;
@@ -170,14 +217,16 @@ module ht_scllane
   logic pay_gclk;
   logic [A_MAX-1:0] payload;
 
-  ht_clkgate u_pay_gate (
+  ht_clkgate #(
+      .FLOPS(A_MAX)
+  ) u_pay_gate (
       .i_clk (i_clk),
       .i_en  (i_gate_en & i_pay_we),
       .o_gclk(pay_gclk)
   );
 
   always_ff @(posedge pay_gclk) begin
-    payload <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & {A_MAX{i_bit}});
+    payload <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & i_pay_bits);
   end
 
   assign o_payload = payload;
@@ -192,7 +241,6 @@ module ht_scllane
   // selects in range
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> i_rd_src < RD_SRC_W'(RD_SRCS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_row));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_pay_onehot));
 `endif
 
 endmodule

@@ -92,6 +92,8 @@ module tb_sclcore;
   // models
   logic signed [LLR_W-1:0] bank_llr[2][NMAX];
   bit tab_frozen[2][NMAX];
+  node_class_e tab_class[2][2*NMAX];
+  bit nodes_on;
   int tab_role[2][K_MAX];
   int tab_a[2];
 
@@ -110,6 +112,7 @@ module tb_sclcore;
   longint cycle;
   int max_cycles[2][NMAX_LOG+1];
   bit verbose;
+  bit compare_in_line;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -248,7 +251,7 @@ module tb_sclcore;
       idx = int'(role_idx) + i;
       roles[i] <= (idx < K_MAX) ? ROLE_W'(tab_role[tab_bank][idx]) : ROLE_W'($urandom);
     end
-    node_class <= NODE_GENERAL;
+    node_class <= nodes_on ? tab_class[tab_bank][node_idx] : NODE_GENERAL;
   end
 
   assign tab_crc_init = ref_crc_init(tab_a[tab_bank]);
@@ -358,6 +361,10 @@ module tb_sclcore;
       bank_llr[!bank][i] = 8'($urandom);
       tab_frozen[!bank][i] = 1'($urandom);
     end
+    for (int v = 0; v < 2 * NMAX; v++) begin
+      tab_class[bank][v]  = cls[v];
+      tab_class[!bank][v] = node_class_e'($urandom_range(0, 4));
+    end
     for (int i = 0; i < K_MAX; i++) begin
       tab_role[bank][i]  = (i < int'(code.k)) ? role[i] : int'($urandom_range(0, 127));
       tab_role[!bank][i] = int'($urandom_range(0, 127));
@@ -417,16 +424,20 @@ module tb_sclcore;
       errors++;
       return;
     end
+    if (!compare_in_line) begin
+      expect_result.in_line = result.in_line;
+    end
     if (result !== expect_result) begin
       $display("ERROR %s: line %h", tag, line);
       $display(
-          "       result found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
-          result.found, result.crc_abort, result.line_abort, result.rnti_idx, result.metric,
-          result.depth, result.payload);
+          "       result found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
+          result.found, result.crc_abort, result.line_abort, result.in_line, result.rnti_idx,
+          result.metric, result.depth, result.payload);
       $display(
-          "       expected found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
+          "       expected found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
           expect_result.found, expect_result.crc_abort, expect_result.line_abort,
-          expect_result.rnti_idx, expect_result.metric, expect_result.depth, expect_result.payload);
+          expect_result.in_line, expect_result.rnti_idx, expect_result.metric, expect_result.depth,
+          expect_result.payload);
       errors++;
     end
     passes++;
@@ -536,6 +547,8 @@ module tb_sclcore;
     if (!$value$plusargs("SEED=%d", seed)) seed = SEED;
     void'($urandom(seed));
     verbose = $test$plusargs("VERBOSE");
+    nodes_on = !$test$plusargs("NO_NODES");
+    compare_in_line = !$test$plusargs("NO_IN_LINE");
 
     passes = 0;
     found_count = 0;
