@@ -22,7 +22,7 @@ PARAMS_base := -GCACHE_EN=0 -GADAPTIVE_EN=0
 
 VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
 	-O2 --build-jobs $(JOBS) -CFLAGS -O1
-UNITS := frozen pmsort sclcore ccecache
+UNITS := frozen pmsort sclnode sclcore ccecache
 
 .PHONY: all lint elab test vectors pytest sim unit mutants synth bler crosscheck clean
 

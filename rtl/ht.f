@@ -13,6 +13,7 @@ rtl/ht_ratercv.sv
 rtl/ht_frozen.sv
 rtl/ht_sclpe.sv
 rtl/ht_scllane.sv
+rtl/ht_sclnode.sv
 rtl/ht_sclseq.sv
 rtl/ht_sclcore.sv
 rtl/ht_pmsort.sv

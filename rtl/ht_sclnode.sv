@@ -1,0 +1,401 @@
+module ht_sclnode
+  import ht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // node start
+    input logic                                                 i_load,
+    input node_class_e                                          i_class,
+    input logic        [     2:0]                               i_size_log,
+    input logic                                                 i_list8,
+    input logic        [LIST-1:0]                               i_lane_on,
+    input logic        [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] i_llr,
+
+    // metric update or fork toward the sorter
+    output logic                      o_upd_valid,
+    output logic                      o_upd_fork,
+    output logic [LIST-1:0][PM_W-1:0] o_upd_pen0,
+    output logic [LIST-1:0][PM_W-1:0] o_upd_pen1,
+
+    // answer to the outstanding fork
+    input logic                        i_fork_valid,
+    input logic [LIST-1:0][LIST_W-1:0] i_fork_parent,
+    input logic [LIST-1:0]             i_fork_bit,
+    input logic [LIST-1:0]             i_fork_live,
+
+    // node decision
+    output logic                                      o_done,
+    output logic [       LIST-1:0][NODE_BITS_MAX-1:0] o_beta,
+    output logic [       LIST-1:0][NODE_BITS_MAX-1:0] o_info,
+    output logic [NODE_BITS_W-1:0]                    o_info_count
+);
+
+  localparam int MAG_W = LLR_W - 1;
+  localparam int POS_W = $clog2(NODE_BITS_MAX);
+  localparam int PAIRS = NODE_BITS_MAX * (NODE_BITS_MAX - 1) / 2;
+
+  // forks never reach past the eighth least reliable position
+  localparam int RANKED = LIST;
+  localparam int FORK_W = $clog2(RANKED);
+  localparam int SMALL_LIST = 2;
+
+  typedef logic [NODE_BITS_MAX-1:0] bits_t;
+  typedef logic [RANKED-1:0][POS_W-1:0] ranked_pos_t;
+  typedef logic [RANKED-1:0][MAG_W-1:0] ranked_mag_t;
+
+  function automatic int pair_index(input int i, input int j);
+    return i * (2 * NODE_BITS_MAX - i - 1) / 2 + j - i - 1;
+  endfunction
+
+  function automatic logic [POS_W-1:0] count_ones(input bits_t flags);
+    logic [NODE_BITS_MAX-1:0][POS_W:0] part;
+    for (int i = 0; i < NODE_BITS_MAX; i++) part[i] = (POS_W + 1)'(flags[i]);
+    for (int step = 1; step < NODE_BITS_MAX; step = 2 * step) begin
+      for (int i = 0; i + step < NODE_BITS_MAX; i = i + 2 * step) part[i] = part[i] + part[i+step];
+    end
+    return part[0][POS_W-1:0];
+  endfunction
+
+  // u = beta G, bits above the node size are zero and stay zero
+  function automatic bits_t polar_transform(input bits_t beta);
+    bits_t x;
+    x = beta;
+    for (int span = 1; span < NODE_BITS_MAX; span = 2 * span) begin
+      for (int i = 0; i < NODE_BITS_MAX; i++) begin
+        if ((i & span) == 0) x[i] = x[i] ^ x[i+span];
+      end
+    end
+    return x;
+  endfunction
+
+  function automatic logic [PM_W-1:0] fork_penalty(
+      input ranked_mag_t mag, input logic flip, input logic [FORK_W-1:0] fork_idx, input logic spc);
+    logic [MAG_W:0] own;
+    logic [MAG_W:0] least;
+    own   = (MAG_W + 1)'(mag[fork_idx]);
+    least = (MAG_W + 1)'(mag[0]);
+    if (!spc) return PM_W'(own);
+    return flip ? PM_W'(own - least) : PM_W'(own + least);
+  endfunction
+
+  logic node_clk;
+  logic node_en;
+
+  logic load_r;
+  logic cmp_r;
+  logic spc_r;
+  logic pending_r;
+  logic waiting_r;
+  logic [FORK_W-1:0] fork_idx_r;
+  logic [FORK_W-1:0] last_idx_r;
+  logic [NODE_BITS_W-1:0] info_count_r;
+  logic upd_valid_r;
+  logic upd_fork_r;
+  logic done_r;
+
+  logic [2:0] size_log;
+  logic [NODE_BITS_W-1:0] size;
+  logic [FORK_W-1:0] last_idx;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0][MAG_W-1:0] mag_r;
+  bits_t [LIST-1:0] hard_r;
+  logic [LIST-1:0][PAIRS-1:0] first;
+  logic [LIST-1:0][PAIRS-1:0] first_r;
+
+  logic [LIST-1:0][NODE_BITS_MAX-1:0][POS_W-1:0] rank;
+  ranked_pos_t [LIST-1:0] rank_pos;
+  ranked_mag_t [LIST-1:0] rank_mag;
+  bits_t [LIST-1:0] least_onehot;
+  logic [LIST-1:0] odd;
+
+  bits_t [LIST-1:0] beta_r;
+  ranked_pos_t [LIST-1:0] pos_r;
+  ranked_mag_t [LIST-1:0] qmag_r;
+  logic [LIST-1:0] flip_r;
+
+  logic init;
+  logic answer;
+  logic last_answer;
+  logic issue_fork;
+  logic [FORK_W-1:0] fork_idx_nxt;
+  bits_t [LIST-1:0] beta_nxt;
+  ranked_pos_t [LIST-1:0] pos_nxt;
+  ranked_mag_t [LIST-1:0] qmag_nxt;
+  logic [LIST-1:0] flip_nxt;
+  bits_t [LIST-1:0] child_beta;
+  ranked_pos_t [LIST-1:0] child_pos;
+  ranked_mag_t [LIST-1:0] child_mag;
+  logic [LIST-1:0] child_flip;
+  logic [LIST-1:0][PM_W-1:0] pen0_r;
+  logic [LIST-1:0][PM_W-1:0] pen1_r;
+  bits_t [LIST-1:0] info_r;
+
+  assign init = cmp_r && !i_load;
+  assign answer = i_fork_valid && waiting_r && !i_load;
+  assign last_answer = answer && fork_idx_r == last_idx_r;
+  assign issue_fork = (init && !spc_r) || (pending_r && !i_load) || (answer && !last_answer);
+  assign fork_idx_nxt = init ? (spc_r ? FORK_W'(1) : '0) : answer ? fork_idx_r + 1'b1 : fork_idx_r;
+
+  // datapath clock, running only while a node moves
+  assign node_en = i_load || load_r || cmp_r || pending_r || i_fork_valid;
+
+  ht_clkgate #(
+      .FLOPS($bits({mag_r, hard_r, first_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}))
+  ) u_node_gate (
+      .i_clk (i_clk),
+      .i_en  (node_en),
+      .o_gclk(node_clk)
+  );
+
+  // index of the last fork, F - 1 for rate-1 and F for spc
+  assign size_log = (i_size_log == '0) ? 3'd1 : i_size_log;
+  assign size = NODE_BITS_W'(1) << size_log;
+
+  always_comb begin
+    logic [NODE_BITS_W-1:0] limit;
+    limit = i_list8 ? NODE_BITS_W'(RANKED) : NODE_BITS_W'(SMALL_LIST);
+    if (i_class != NODE_SPC) limit = limit - 1'b1;
+    last_idx = FORK_W'(((size < limit) ? size : limit) - 1'b1);
+  end
+
+  // control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= 1'b0;
+      cmp_r <= 1'b0;
+      spc_r <= 1'b0;
+      pending_r <= 1'b0;
+      waiting_r <= 1'b0;
+      fork_idx_r <= '0;
+      last_idx_r <= '0;
+      info_count_r <= '0;
+      upd_valid_r <= 1'b0;
+      upd_fork_r <= 1'b0;
+      done_r <= 1'b0;
+    end else begin
+      load_r <= i_load;
+      cmp_r <= load_r && !i_load;
+      pending_r <= init && spc_r;
+      waiting_r <= !i_load && (issue_fork || (waiting_r && !answer));
+      fork_idx_r <= fork_idx_nxt;
+      upd_valid_r <= issue_fork || (init && spc_r);
+      upd_fork_r <= issue_fork;
+      done_r <= last_answer;
+      if (i_load) begin
+        spc_r <= i_class == NODE_SPC;
+        last_idx_r <= last_idx;
+        info_count_r <= (i_class == NODE_SPC) ? size - 1'b1 : size;
+      end
+    end
+  end
+
+  // stage 1, magnitudes and hard decisions
+  // Entries past the node and lanes without a path take the largest magnitude, so they rank behind
+  // every position of the node and never carry an x from the core.
+  always_ff @(posedge node_clk) begin
+    if (i_load) begin
+      for (int l = 0; l < LIST; l++) begin
+        for (int i = 0; i < NODE_BITS_MAX; i++) begin
+          logic keep;
+          keep = i_lane_on[l] && NODE_BITS_W'(i) < size;
+          mag_r[l][i]  <= keep ? i_llr[l][i][MAG_W-1:0] : '1;
+          hard_r[l][i] <= keep && i_llr[l][i][LLR_W-1] && i_llr[l][i][MAG_W-1:0] != '0;
+        end
+      end
+    end
+  end
+
+  // stage 2, every pair of positions, i before j (i < j) when its magnitude is not larger
+  for (genvar l = 0; l < LIST; l++) begin : g_lane
+    for (genvar i = 0; i < NODE_BITS_MAX; i++) begin : g_row
+      for (genvar j = i + 1; j < NODE_BITS_MAX; j++) begin : g_col
+        assign first[l][pair_index(i, j)] = mag_r[l][i] <= mag_r[l][j];
+      end
+    end
+  end
+
+  always_ff @(posedge node_clk) begin
+    if (load_r) first_r <= first;
+  end
+
+  // stage 3, rank of every position and the eight least reliable
+  always_comb begin
+    for (int l = 0; l < LIST; l++) begin
+      for (int i = 0; i < NODE_BITS_MAX; i++) begin
+        bits_t beaten_by;
+        for (int other = 0; other < NODE_BITS_MAX; other++) begin
+          if (other < i) beaten_by[other] = first_r[l][pair_index(other, i)];
+          else if (other > i) beaten_by[other] = !first_r[l][pair_index(i, other)];
+          else beaten_by[other] = 1'b0;
+        end
+        rank[l][i] = count_ones(beaten_by);
+      end
+
+      for (int t = 0; t < RANKED; t++) begin
+        rank_pos[l][t] = '0;
+        rank_mag[l][t] = '0;
+        for (int i = 0; i < NODE_BITS_MAX; i++) begin
+          rank_pos[l][t] |= rank[l][i] == POS_W'(t) ? POS_W'(i) : '0;
+          rank_mag[l][t] |= rank[l][i] == POS_W'(t) ? mag_r[l][i] : '0;
+        end
+      end
+
+      for (int i = 0; i < NODE_BITS_MAX; i++) least_onehot[l][i] = rank[l][i] == '0;
+      odd[l] = spc_r && ^hard_r[l];
+    end
+  end
+
+  // children: the parent's state, then the inverted positions
+  always_comb begin
+    for (int r = 0; r < LIST; r++) begin
+      bits_t invert;
+      ranked_pos_t parent_pos;
+      parent_pos = pos_r[i_fork_parent[r]];
+      invert = '0;
+      invert[parent_pos[fork_idx_r]] = 1'b1;
+      if (spc_r) invert[parent_pos[0]] = 1'b1;
+      child_beta[r] = beta_r[i_fork_parent[r]] ^ (i_fork_bit[r] ? invert : '0);
+      child_pos[r]  = parent_pos;
+      child_mag[r]  = qmag_r[i_fork_parent[r]];
+      child_flip[r] = flip_r[i_fork_parent[r]] ^ (spc_r && i_fork_bit[r]);
+    end
+  end
+
+  // next lane state, the ranked node at the start
+  always_comb begin
+    beta_nxt = beta_r;
+    pos_nxt  = pos_r;
+    qmag_nxt = qmag_r;
+    flip_nxt = flip_r;
+    if (init) begin
+      for (int l = 0; l < LIST; l++) begin
+        beta_nxt[l] = hard_r[l] ^ (odd[l] ? least_onehot[l] : '0);
+        pos_nxt[l]  = rank_pos[l];
+        qmag_nxt[l] = rank_mag[l];
+        flip_nxt[l] = odd[l];
+      end
+    end else if (answer) begin
+      beta_nxt = child_beta;
+      pos_nxt  = child_pos;
+      qmag_nxt = child_mag;
+      flip_nxt = child_flip;
+    end
+  end
+
+  always_ff @(posedge node_clk) begin
+    if (init || answer) begin
+      beta_r <= beta_nxt;
+      pos_r  <= pos_nxt;
+      qmag_r <= qmag_nxt;
+      flip_r <= flip_nxt;
+    end
+  end
+
+  // penalties: the parity update of an spc node, then the inverting child of each fork
+  always_ff @(posedge node_clk) begin
+    if (init && spc_r) begin
+      for (int l = 0; l < LIST; l++) begin
+        pen0_r[l] <= odd[l] ? PM_W'(rank_mag[l][0]) : '0;
+        pen1_r[l] <= '0;
+      end
+    end else if (issue_fork) begin
+      for (int l = 0; l < LIST; l++) begin
+        pen0_r[l] <= '0;
+        pen1_r[l] <= fork_penalty(qmag_nxt[l], flip_nxt[l], fork_idx_nxt, spc_r);
+      end
+    end
+  end
+
+  // information bits, leaf 0 of an spc node is its parity and carries none
+  always_ff @(posedge node_clk) begin
+    if (last_answer) begin
+      for (int l = 0; l < LIST; l++) begin
+        bits_t u;
+        u = polar_transform(beta_nxt[l]);
+        info_r[l] <= spc_r ? u >> 1 : u;
+      end
+    end
+  end
+
+  assign o_upd_valid = upd_valid_r;
+  assign o_upd_fork = upd_fork_r;
+  assign o_upd_pen0 = pen0_r;
+  assign o_upd_pen1 = pen1_r;
+  assign o_done = done_r;
+  assign o_beta = beta_r;
+  assign o_info = info_r;
+  assign o_info_count = info_count_r;
+
+`ifndef SYNTHESIS
+  logic [LIST-1:0] live_r;
+  logic [NODE_BITS_W-1:0] size_r;
+  logic [LIST-1:0] ranked_ok;
+  logic [LIST-1:0] parity_ok;
+  logic [LIST-1:0] beta_in_node;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      live_r <= i_lane_on;
+      size_r <= size;
+    end else if (answer) begin
+      live_r <= i_fork_live;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LIST; l++) begin
+      ranked_ok[l] = 1'b1;
+      for (int t = 1; t < RANKED; t++) begin
+        if (NODE_BITS_W'(t) < size_r) begin
+          ranked_ok[l] &= qmag_r[l][t] >= qmag_r[l][t-1];
+          for (int s = 0; s < t; s++) ranked_ok[l] &= pos_r[l][t] != pos_r[l][s];
+        end
+      end
+      parity_ok[l] = !spc_r || !(^beta_r[l]);
+      beta_in_node[l] = (beta_r[l] >> size_r) == '0;
+    end
+  end
+
+  a_load_args :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> (i_class == NODE_RATE1 || i_class == NODE_SPC) &&
+      i_size_log >= 3'd1 && i_size_log <= 3'(RATE1_MAX_LOG) && i_lane_on[0]);
+
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fork_valid |-> waiting_r);
+
+  a_one_fork :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid && o_upd_fork |-> !pending_r);
+
+  a_fork_in_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid && o_upd_fork |-> NODE_BITS_W'(fork_idx_r) < size_r);
+
+  a_plain_then_fork :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_upd_valid && !o_upd_fork && !i_load |=> o_upd_valid && o_upd_fork);
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_done_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> !o_upd_valid && !waiting_r && !pending_r);
+
+  for (genvar l = 0; l < LIST; l++) begin : g_check
+    a_ranked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (waiting_r || o_done) && live_r[l] |-> ranked_ok[l]);
+
+    a_spc_parity :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (waiting_r || o_done) && live_r[l] |-> parity_ok[l]);
+
+    a_beta_in_node :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (waiting_r || o_done) |-> beta_in_node[l]);
+  end
+`endif
+
+endmodule
