@@ -74,6 +74,8 @@ package ht_scl_pkg;
     unique case (node_class)
       NODE_RATE0: return 1'b1;
       NODE_REP: return size_log <= STAGE_W'(REP_MAX_LOG);
+      NODE_RATE1: return size_log <= STAGE_W'(RATE1_MAX_LOG);
+      NODE_SPC: return size_log <= STAGE_W'(SPC_MAX_LOG);
       default: return 1'b0;
     endcase
   endfunction

@@ -128,6 +128,8 @@ module ht_sclcore
 
   // answers of the crc unit
   logic answer;
+  logic answer_inner;
+  logic answer_unit;
   logic answer_go;
   logic abort_go;
   logic bit_go;
@@ -150,9 +152,29 @@ module ht_sclcore
   logic [NODE_BITS_MAX-1:0][ROLE_W-1:0] node_roles;
   logic [NODE_BITS_W-1:0] node_count;
   logic node_busy_r;
-  logic node_rep;
   logic node_rate0;
+  logic node_ranked;
   logic [STAGE_W-1:0] unit_log_r;
+
+  // rate-1 and spc nodes
+  logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] node_llr;
+  logic load_req;
+  logic load_go;
+  logic load_wait_r;
+  logic inner_r;
+  logic batch_r;
+  logic node_upd_valid;
+  logic node_upd_fork;
+  logic [LIST-1:0][PM_W-1:0] node_pen0;
+  logic [LIST-1:0][PM_W-1:0] node_pen1;
+  logic node_done;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] node_beta;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] node_info;
+  logic [NODE_BITS_W-1:0] node_bits_count;
+  logic [A_MAX-1:0][NODE_BITS_MAX-1:0] node_pay_sel;
+  logic bits_valid_r;
+  logic [NODE_BITS_W-1:0] bits_count_r;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
 
   // pointer table, entry s - 1 names the copy that holds stage s
   logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_r;
@@ -259,15 +281,18 @@ module ht_sclcore
   assign pass_go = i_pass_valid && pass_ready_r;
   assign final_go = (state_r == S_FINAL) && i_final_valid;
 
-  // every answer ends a leaf fork or a repetition node; a crossing of the line drops it
+  // An answer ends a leaf fork, a repetition node or the bits of a rate-1 or spc node, or it
+  // answers a fork inside such a node, which copies paths and is neither checked nor aborted.
   assign answer = (state_r == S_RUN) && i_upd_valid;
-  assign answer_go = answer && !i_abort && !line_stop;
-  assign abort_go = answer && i_abort && !line_stop;
-  assign bit_go = answer_go;
-  assign copy_go = answer_go;
+  assign answer_inner = answer && inner_r;
+  assign answer_unit = answer && !inner_r;
+  assign answer_go = answer_unit && !i_abort && !line_stop;
+  assign abort_go = answer_unit && i_abort && !line_stop;
+  assign bit_go = answer_go && !batch_r;
+  assign copy_go = bit_go || (answer_inner && !line_stop);
 
-  assign node_rep = node_busy_r && node_class == NODE_REP;
   assign node_rate0 = node_busy_r && node_class == NODE_RATE0;
+  assign node_ranked = node_class == NODE_RATE1 || node_class == NODE_SPC;
 
   // pass state
   always_ff @(posedge i_clk) begin
@@ -301,7 +326,7 @@ module ht_sclcore
           else if ((answer_go && (node_busy_r ? node_final : fork_last_r))
               || (end_cnt_r == 2'd1 && !line_stop))
             state_r <= S_FINAL;
-          if (answer_go) live_r <= i_live;
+          if (answer_go || answer_inner) live_r <= i_live;
         end
         S_FINAL: begin
           if (i_final_valid) state_r <= S_RESULT;
@@ -515,6 +540,15 @@ module ht_sclcore
   assign dec_last = node_busy_r ? node_last : dec_leaf_r;
   assign dec_role = node_busy_r ? node_roles[0] : dec_role_r;
 
+  // payload index of every information bit of a rate-1 or spc node
+  always_comb begin
+    for (int j = 0; j < A_MAX; j++) begin
+      for (int k = 0; k < NODE_BITS_MAX; k++) begin
+        node_pay_sel[j][k] = node_roles[k] == ROLE_W'(j) && NODE_BITS_W'(k) < node_count;
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NMAX_LOG; s++) begin
       sums_touch[s] = !dec_last[s];
@@ -525,7 +559,7 @@ module ht_sclcore
     end
     for (int j = 0; j < A_MAX; j++) begin
       a_mask[j] = ROLE_W'(j) < ROLE_W'(cfg_r.code.a);
-      pay_onehot[j] = bit_go && (dec_role == ROLE_W'(j)) && a_mask[j];
+      pay_onehot[j] = a_mask[j] && ((bit_go && dec_role == ROLE_W'(j)) || (node_done && |node_pay_sel[j]));
     end
   end
 
@@ -533,12 +567,23 @@ module ht_sclcore
     for (int l = 0; l < LIST; l++) begin
       sums_from[l] = copy_go ? sums[i_upd_parent[l]] : sums[l];
       pay_from[l] = copy_go ? payload[i_upd_parent[l]] : payload[l];
-      beta[l] = {NODE_BITS_MAX{bit_go && i_upd_bit[l]}};
-      pay_bits[l] = {A_MAX{i_upd_bit[l]}};
-      pay_we[l] = copy_go && active_r[l];
+      pay_we[l] = (copy_go && active_r[l]) || (node_done && lane_on[l]);
+      for (int j = 0; j < A_MAX; j++) begin
+        pay_bits[l][j] = node_done ? |(node_pay_sel[j] & node_info[l]) : i_upd_bit[l];
+      end
+
+      // code bits of a node below 16 repeat across the pattern
+      beta[l] = '0;
+      if (bit_go) beta[l] = {NODE_BITS_MAX{i_upd_bit[l]}};
+      if (node_done) begin
+        for (int k = 0; k < NODE_BITS_MAX; k++) begin
+          beta[l][k] = node_beta[l][k&((1<<node_log)-1)];
+        end
+      end
+
       for (int s = 0; s < NMAX_LOG; s++) begin
-        sums_we[l][s] = sums_touch[s]
-            && ((copy_go && active_r[l]) || (zero_dec && lane_on[l] && sums_clear[s]));
+        sums_we[l][s] = sums_touch[s] && ((copy_go && active_r[l])
+            || (zero_dec && lane_on[l] && sums_clear[s]) || (node_done && lane_on[l]));
       end
     end
   end
@@ -567,11 +612,11 @@ module ht_sclcore
         .o_sum_neg   (sum_neg[l]),
         .o_sum_pos   (sum_pos[l]),
         .i_node_log  (node_log),
-        .o_node_llr  (),
+        .o_node_llr  (node_llr[l]),
         .i_sums_we   (sums_we[l]),
         .i_sums_from (sums_from[l]),
         .i_sums_mask (sums_mask),
-        .i_sums_clear(sums_clear),
+        .i_sums_clear(sums_clear & {NMAX_LOG{!answer_inner}}),
         .i_beta      (beta[l]),
         .o_sums      (sums[l]),
         .i_pay_we    (pay_we[l]),
@@ -582,7 +627,64 @@ module ht_sclcore
     );
   end
 
-  // updates to the sorter: a leaf, or a node once its last chunk is summed
+  // rate-1 and spc nodes start once no earlier check can still stop the pass
+  assign load_req = (p2_valid_r && p2_node_r && node_ranked) || load_wait_r;
+  assign load_go = load_req && (state_r == S_RUN) && !line_stop && !line_busy && !plain_seen_r
+      && !(upd_valid_r && upd_check_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_wait_r <= 1'b0;
+      inner_r <= 1'b0;
+      batch_r <= 1'b0;
+      bits_valid_r <= 1'b0;
+      bits_count_r <= '0;
+      bits_r <= '0;
+    end else if (pass_go) begin
+      load_wait_r <= 1'b0;
+      inner_r <= 1'b0;
+      batch_r <= 1'b0;
+      bits_valid_r <= 1'b0;
+    end else begin
+      load_wait_r  <= load_req && !load_go;
+      bits_valid_r <= node_done;
+      if (node_done) begin
+        bits_count_r <= node_bits_count;
+        bits_r <= node_info;
+      end
+
+      if (load_go) inner_r <= 1'b1;
+      else if (node_done) inner_r <= 1'b0;
+
+      if (node_done) batch_r <= 1'b1;
+      else if (answer_unit) batch_r <= 1'b0;
+    end
+  end
+
+  ht_sclnode u_node (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (load_go),
+      .i_class      (node_class),
+      .i_size_log   (node_log[2:0]),
+      .i_list8      (cfg_r.list8),
+      .i_lane_on    (lane_on),
+      .i_llr        (node_llr),
+      .o_upd_valid  (node_upd_valid),
+      .o_upd_fork   (node_upd_fork),
+      .o_upd_pen0   (node_pen0),
+      .o_upd_pen1   (node_pen1),
+      .i_fork_valid (answer_inner),
+      .i_fork_parent(i_upd_parent),
+      .i_fork_bit   (i_upd_bit),
+      .i_fork_live  (i_live),
+      .o_done       (node_done),
+      .o_beta       (node_beta),
+      .o_info       (node_info),
+      .o_info_count (node_bits_count)
+  );
+
+  // updates to the sorter: a leaf, a node once its last chunk is summed, or a node's own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
@@ -598,7 +700,7 @@ module ht_sclcore
       end_r <= 1'b0;
       depth_r <= '0;
     end else begin
-      upd_valid_r <= (leaf_p2 || sum_done) && (state_r == S_RUN) && !line_stop;
+      upd_valid_r <= (leaf_p2 || sum_done || node_upd_valid) && (state_r == S_RUN) && !line_stop;
       if (leaf_p2) begin
         upd_fork_r  <= !p2_frozen_r;
         upd_info_r  <= !p2_frozen_r;
@@ -610,6 +712,12 @@ module ht_sclcore
               ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
         end
         fork_last_r <= p2_last_r;
+      end else if (node_upd_valid) begin
+        upd_fork_r <= node_upd_fork;
+        upd_info_r <= 1'b0;
+        upd_check_r <= 1'b0;
+        pen0_r <= node_pen0;
+        pen1_r <= node_pen1;
       end else if (sum_valid_r[1]) begin
         upd_fork_r  <= node_class == NODE_REP;
         upd_info_r  <= node_class == NODE_REP;
@@ -622,7 +730,7 @@ module ht_sclcore
         end
       end
 
-      if ((upd_valid_r && upd_fork_r)) fork_wait_r <= 1'b1;
+      if ((upd_valid_r && upd_fork_r) || bits_valid_r) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
       if (((frozen_dec && p2_last_r) || (sum_done && node_class == NODE_RATE0 && node_final))
@@ -638,7 +746,7 @@ module ht_sclcore
   end
 
   // metric line, one check at the end of every leaf and node once its metrics show
-  assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer);
+  assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer_unit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) plain_seen_r <= 1'b0;
@@ -735,10 +843,10 @@ module ht_sclcore
   assign o_crc_init = crc_init_r;
   assign o_end = end_r;
 
-  assign o_bits_valid = 1'b0;
-  assign o_bits_count = '0;
-  assign o_bits_roles = '0;
-  assign o_bits = '0;
+  assign o_bits_valid = bits_valid_r;
+  assign o_bits_count = 5'(bits_count_r);
+  assign o_bits_roles = node_roles;
+  assign o_bits = bits_r;
 
 `ifndef SYNTHESIS
   // handshakes
@@ -803,7 +911,14 @@ module ht_sclcore
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_ABORT |-> !o_upd_valid && !o_end && !step_go);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_bits_valid);
+  // a rate-1 or spc node runs alone, and its bits wait for no check
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inner_r || batch_r |-> node_busy_r && node_ranked && !line_busy && !line_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_upd_valid |-> inner_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      node_done |-> inner_r && node_bits_count == node_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bits_valid |-> !o_upd_valid && !fork_wait_r);
 `endif
 
 endmodule
