@@ -17,6 +17,7 @@ rtl/ht_scllane.sv
 rtl/ht_sclnode.sv
 rtl/ht_sclseq.sv
 rtl/ht_sclline.sv
+rtl/ht_sclpath.sv
 rtl/ht_sclcore.sv
 rtl/ht_pmsort.sv
 rtl/ht_crcsel.sv

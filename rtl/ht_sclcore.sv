@@ -81,34 +81,6 @@ module ht_sclcore
     S_RESULT
   } state_e;
 
-  typedef logic [7:0] stage_base_t[2**STAGE_W];
-  typedef logic [STEP_CHUNK_W-1:0] chunk_table_t[2**STAGE_W];
-
-  function automatic stage_base_t stage_bases();
-    stage_base_t bases;
-    for (int k = 0; k < 2 ** STAGE_W; k++) bases[k] = 8'(chunk_base(k));
-    return bases;
-  endfunction
-
-  function automatic chunk_table_t last_chunks();
-    chunk_table_t table_out;
-    for (int k = 0; k < 2 ** STAGE_W; k++) begin
-      table_out[k] = (k >= 1 && k <= NMAX_LOG) ? STEP_CHUNK_W'(step_chunks(k) - 1) : '0;
-    end
-    return table_out;
-  endfunction
-
-  localparam stage_base_t CHUNK_BASE = stage_bases();
-  localparam chunk_table_t LAST_CHUNK = last_chunks();
-
-  // two's complement to sign and magnitude
-  function automatic logic [LLR_W-1:0] to_sign_mag(input logic [LLR_W-1:0] x);
-    logic [LLR_W-2:0] mag;
-    mag = x[LLR_W-1] ? (~x[LLR_W-2:0] + 1'b1) : x[LLR_W-2:0];
-    if (x[LLR_W-1] && mag == '0) mag = '1;
-    return {x[LLR_W-1], mag};
-  endfunction
-
   // pass control
   state_e state_r;
   // K, E and the rate-matching mode reach the decoder only through the tables
@@ -141,7 +113,21 @@ module ht_sclcore
   logic step_wait;
   logic step_go;
   step_t step;
-  logic step_chan;
+
+  // tree datapath
+  logic leaf_valid;
+  logic leaf_frozen;
+  logic leaf_last;
+  logic [ROLE_W-1:0] leaf_role;
+  logic [LIST-1:0][LLR_W-1:0] leaf_llr;
+  logic node_read;
+  logic sum_valid;
+  logic sum_first;
+  logic sum_end;
+  logic sum_done;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic [A_MAX-1:0] final_payload;
 
   // node decoded whole, described by the sequencer from its read step on
   node_class_e node_class;
@@ -171,80 +157,9 @@ module ht_sclcore
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_beta;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_info;
   logic [NODE_BITS_W-1:0] node_bits_count;
-  logic [A_MAX-1:0][NODE_BITS_MAX-1:0] node_pay_sel;
   logic bits_valid_r;
   logic [NODE_BITS_W-1:0] bits_count_r;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
-
-  // pointer table, entry s - 1 names the copy that holds stage s
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_r;
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_from;
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_nxt;
-  logic [LIST-1:0][LIST_W-1:0] step_copy;
-
-  // read stage
-  logic p1_valid_r;
-  step_t p1_step_r;
-  logic p1_chan_r;
-  logic [RD_SRC_W-1:0] p1_rd_src_r;
-  logic [LIST-1:0][LIST_W-1:0] p1_copy_r;
-  logic [PE_GROUPS-1:0] p1_groups_r;
-  logic [1:0][PE-1:0][LLR_W-1:0] ch_llr;
-  logic [PE-1:0][LLR_W-1:0] ch_a;
-  logic [PE-1:0][LLR_W-1:0] ch_b;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_a;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_b;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_a;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_b;
-
-  // compute stage
-  logic p2_valid_r;
-  step_op_e p2_op_r;
-  logic p2_leaf_r;
-  logic p2_node_r;
-  logic p2_first_r;
-  logic p2_end_r;
-  logic p2_frozen_r;
-  logic p2_last_r;
-  logic [SUM_SRC_W-1:0] p2_sum_src_r;
-  logic [WR_ROWS-1:0] p2_wr_row_r;
-  logic [LIST-1:0][LLR_W-1:0] leaf_llr;
-  logic leaf_p2;
-  logic frozen_dec;
-
-  // node sums, two cycles in every lane and the chunk sum here
-  logic sum_en;
-  logic [2*PE-1:0] sum_mask;
-  logic [1:0] sum_valid_r;
-  logic [1:0] sum_first_r;
-  logic [1:0] sum_end_r;
-  logic [LIST-1:0] lane_sum_valid;
-  logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
-  logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
-  logic sum_done;
-
-  // decisions
-  logic [LEAF_W-1:0] dec_leaf_r;
-  logic [ROLE_W-1:0] dec_role_r;
-  logic [LEAF_W-1:0] dec_first;
-  logic [LEAF_W-1:0] dec_last;
-  logic [ROLE_W-1:0] dec_role;
-  logic zero_dec;
-  logic rate0_dec;
-  logic [NMAX_LOG-1:0] sums_touch;
-  logic [NMAX_LOG-1:0] sums_clear;
-  logic [SUM_W-1:0] sums_mask;
-  logic [A_MAX-1:0] pay_onehot;
-  logic [A_MAX-1:0] a_mask;
-  logic [LIST-1:0][SUM_W-1:0] sums;
-  logic [LIST-1:0][SUM_W-1:0] sums_from;
-  logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
-  logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
-  logic [LIST-1:0][A_MAX-1:0] payload;
-  logic [LIST-1:0][A_MAX-1:0] pay_from;
-  logic [LIST-1:0][A_MAX-1:0] pay_bits;
-  logic [LIST-1:0] pay_we;
-
   // sorter and crc interface
   logic upd_valid_r;
   logic upd_fork_r;
@@ -371,9 +286,8 @@ module ht_sclcore
   );
 
   // issue stage: a step held behind a leaf or node leaves once that is decided
-  assign resume = answer_go || (upd_valid_r && upd_check_r && node_rate0);
+  assign resume  = answer_go || (upd_valid_r && upd_check_r && node_rate0);
   assign step_go = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || resume);
-  assign step_chan = (step.stage == STAGE_W'(n_log));
 
   // node in progress, from its read step until it is decided
   always_ff @(posedge i_clk) begin
@@ -392,243 +306,61 @@ module ht_sclcore
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      ptr_from[l]  = copy_go ? ptr_r[i_upd_parent[l]] : ptr_r[l];
-      step_copy[l] = '0;
-      for (int s = 0; s < MEM_STAGES; s++) begin
-        // a step at stage k writes stage k - 1 of every lane's own copy
-        ptr_nxt[l][s] = (step_go && !step.node && step.stage == STAGE_W'(s + 2))
-            ? LIST_W'(l) : ptr_from[l][s];
-        if (step.stage == STAGE_W'(s + 1)) step_copy[l] = ptr_from[l][s];
-      end
-    end
-  end
+  ht_sclpath u_path (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (pass_go),
+      .i_run         (state_r == S_RUN),
+      .i_n_log       (n_log),
+      .i_bank        (cfg_r.bank),
+      .i_a           (cfg_r.code.a),
+      .i_active      (active_r),
+      .i_lane_on     (lane_on),
+      .i_step_valid  (step_valid),
+      .i_step_go     (step_go),
+      .i_step        (step),
+      .i_node_busy   (node_busy_r),
+      .i_node_class  (node_class),
+      .i_node_log    (node_log),
+      .i_node_first  (node_first),
+      .i_node_last   (node_last),
+      .i_node_roles  (node_roles),
+      .i_node_count  (node_count),
+      .o_ch_rd_en    (o_ch_rd_en),
+      .o_ch_rd_bank  (o_ch_rd_bank),
+      .o_ch_rd_row   (o_ch_rd_row),
+      .i_ch_rd_data  (i_ch_rd_data),
+      .o_leaf_valid  (leaf_valid),
+      .o_leaf_frozen (leaf_frozen),
+      .o_leaf_last   (leaf_last),
+      .o_leaf_role   (leaf_role),
+      .o_leaf_llr    (leaf_llr),
+      .o_node_read   (node_read),
+      .o_node_llr    (node_llr),
+      .o_sum_valid   (sum_valid),
+      .o_sum_first   (sum_first),
+      .o_sum_end     (sum_end),
+      .o_sum_neg     (sum_neg),
+      .o_sum_pos     (sum_pos),
+      .i_copy        (copy_go),
+      .i_parent      (i_upd_parent),
+      .i_bit_valid   (bit_go),
+      .i_bit         (i_upd_bit),
+      .i_zero        (upd_valid_r && upd_check_r && node_rate0),
+      .i_node_done   (node_done),
+      .i_node_beta   (node_beta),
+      .i_node_info   (node_info),
+      .i_final_lane  (i_final_lane),
+      .o_payload     (final_payload),
+      .i_lane_gate_en(i_lane_gate_en),
+      .i_pe_gate_en  (i_pe_gate_en)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ptr_r <= '0;
-    end else if (pass_go) begin
-      for (int l = 0; l < LIST; l++) begin
-        for (int s = 0; s < MEM_STAGES; s++) ptr_r[l][s] <= LIST_W'(l);
-      end
-    end else if (copy_go || step_go) begin
-      for (int l = 0; l < LIST; l++) begin
-        if (active_r[l]) ptr_r[l] <= ptr_nxt[l];
-      end
-    end
-  end
+  assign sum_done = sum_valid && sum_end;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_valid_r  <= 1'b0;
-      p1_step_r   <= '0;
-      p1_chan_r   <= 1'b0;
-      p1_rd_src_r <= '0;
-      p1_copy_r   <= '0;
-      p1_groups_r <= '0;
-    end else begin
-      p1_valid_r <= step_go;
-      if (step_go) begin
-        p1_step_r   <= step;
-        p1_chan_r   <= step_chan;
-        p1_rd_src_r <= step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[step.stage] + 8'(step.chunk));
-        for (int l = 0; l < LIST; l++) begin
-          p1_copy_r[l] <= step_chan ? '0 : step_copy[l];
-        end
-        for (int grp = 0; grp < PE_GROUPS; grp++) begin
-          p1_groups_r[grp] <= (32'd1 << (step.stage - STAGE_W'(1))) > 32'(PE_GROUP * grp);
-        end
-      end
-    end
-  end
-
-  // channel bank, two rows a cycle
-  assign o_ch_rd_en = (state_r == S_RUN) && step_valid && step_chan;
-  assign o_ch_rd_bank = cfg_r.bank;
-  assign o_ch_rd_row[0] = BANK_ROW_W'(step.chunk);
-  assign o_ch_rd_row[1] = (n_log > N_LOG_W'(PE_LOG))
-      ? BANK_ROW_W'(step.chunk) + BANK_ROW_W'(1 << (n_log - N_LOG_W'(PE_LOG + 1))) : '0;
-
-  // read stage: channel or the copy named by the pointer table
-  always_comb begin
-    for (int r = 0; r < 2; r++) begin
-      for (int i = 0; i < PE; i++) ch_llr[r][i] = to_sign_mag(i_ch_rd_data[r][i]);
-    end
-    ch_a = ch_llr[0];
-    ch_b = ch_llr[1];
-    for (int n = N_LOG_MIN; n <= PE_LOG; n++) begin
-      if (n_log == N_LOG_W'(n)) begin
-        ch_b = '0;
-        for (int i = 0; i < 2 ** (n - 1); i++) ch_b[i] = ch_llr[0][2**(n-1)+i];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      opd_a[l] = p1_chan_r ? ch_a : copy_a[p1_copy_r[l]];
-      opd_b[l] = p1_chan_r ? ch_b : copy_b[p1_copy_r[l]];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_valid_r <= 1'b0;
-      p2_op_r <= OP_F;
-      p2_leaf_r <= 1'b0;
-      p2_node_r <= 1'b0;
-      p2_first_r <= 1'b0;
-      p2_end_r <= 1'b0;
-      p2_frozen_r <= 1'b0;
-      p2_last_r <= 1'b0;
-      p2_sum_src_r <= '0;
-      p2_wr_row_r <= '0;
-      dec_leaf_r <= '0;
-      dec_role_r <= '0;
-    end else begin
-      p2_valid_r <= p1_valid_r;
-      if (p1_valid_r) begin
-        p2_op_r <= p1_step_r.op;
-        p2_leaf_r <= p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node;
-        p2_node_r <= p1_step_r.node;
-        p2_first_r <= p1_step_r.chunk == '0;
-        p2_end_r <= p1_step_r.chunk == LAST_CHUNK[p1_step_r.stage];
-        p2_frozen_r <= p1_step_r.frozen;
-        p2_last_r <= p1_step_r.last;
-        p2_sum_src_r <= SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
-        p2_wr_row_r <= (p1_step_r.stage > STAGE_W'(1) && !p1_step_r.node)
-            ? WR_ROWS'(1) << (CHUNK_BASE[p1_step_r.stage] - 8'd1 + 8'(p1_step_r.chunk)) : '0;
-        if (p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node) begin
-          dec_leaf_r <= p1_step_r.leaf;
-          dec_role_r <= p1_step_r.role;
-        end
-      end
-    end
-  end
-
-  // node read: a rate-0 or repetition node sums its llrs, masked to the node's own entries
-  assign sum_en = p2_valid_r && p2_node_r && (node_class == NODE_RATE0 || node_class == NODE_REP);
-
-  always_comb begin
-    for (int i = 0; i < PE; i++) begin
-      sum_mask[i] = (32'd1 << node_log) > 32'(2 * i);
-      sum_mask[PE+i] = sum_mask[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_valid_r <= '0;
-      sum_first_r <= '0;
-      sum_end_r   <= '0;
-    end else begin
-      sum_valid_r <= {sum_valid_r[0], sum_en && !pass_go};
-      sum_first_r <= {sum_first_r[0], p2_first_r};
-      sum_end_r   <= {sum_end_r[0], p2_end_r};
-    end
-  end
-
-  assign sum_done = sum_valid_r[1] && sum_end_r[1];
-
-  // leaf decisions, node decisions and partial-sum masks
-  assign leaf_p2 = p2_valid_r && p2_leaf_r;
-  assign frozen_dec = leaf_p2 && p2_frozen_r;
-  assign rate0_dec = upd_valid_r && upd_check_r && node_rate0;
-  assign zero_dec = frozen_dec || rate0_dec;
-  assign dec_first = node_busy_r ? node_first : dec_leaf_r;
-  assign dec_last = node_busy_r ? node_last : dec_leaf_r;
-  assign dec_role = node_busy_r ? node_roles[0] : dec_role_r;
-
-  // payload index of every information bit of a rate-1 or spc node
-  always_comb begin
-    for (int j = 0; j < A_MAX; j++) begin
-      for (int k = 0; k < NODE_BITS_MAX; k++) begin
-        node_pay_sel[j][k] = node_roles[k] == ROLE_W'(j) && NODE_BITS_W'(k) < node_count;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NMAX_LOG; s++) begin
-      sums_touch[s] = !dec_last[s];
-      sums_clear[s] = (dec_first & LEAF_W'((1 << s) - 1)) == '0;
-      for (int j = 0; j < 2 ** s; j++) begin
-        sums_mask[2**s-1+j] = (dec_last & LEAF_W'(j)) == LEAF_W'(j);
-      end
-    end
-    for (int j = 0; j < A_MAX; j++) begin
-      a_mask[j] = ROLE_W'(j) < ROLE_W'(cfg_r.code.a);
-      pay_onehot[j] = a_mask[j] && ((bit_go && dec_role == ROLE_W'(j)) || (node_done && |node_pay_sel[j]));
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      sums_from[l] = copy_go ? sums[i_upd_parent[l]] : sums[l];
-      pay_from[l] = copy_go ? payload[i_upd_parent[l]] : payload[l];
-      pay_we[l] = (copy_go && active_r[l]) || (node_done && lane_on[l]);
-      for (int j = 0; j < A_MAX; j++) begin
-        pay_bits[l][j] = node_done ? |(node_pay_sel[j] & node_info[l]) : i_upd_bit[l];
-      end
-
-      // code bits of a node below 16 repeat across the pattern
-      beta[l] = '0;
-      if (bit_go) beta[l] = {NODE_BITS_MAX{i_upd_bit[l]}};
-      if (node_done) begin
-        for (int k = 0; k < NODE_BITS_MAX; k++) begin
-          beta[l][k] = node_beta[l][k&((1<<node_log)-1)];
-        end
-      end
-
-      for (int s = 0; s < NMAX_LOG; s++) begin
-        sums_we[l][s] = sums_touch[s] && ((copy_go && active_r[l])
-            || (zero_dec && lane_on[l] && sums_clear[s]) || (node_done && lane_on[l]));
-      end
-    end
-  end
-
-  for (genvar l = 0; l < LIST; l++) begin : g_lane
-    ht_scllane u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_gate_en   (i_lane_gate_en[l]),
-        .i_pe_gate_en(i_pe_gate_en),
-        .i_rd_src    (p1_rd_src_r),
-        .o_copy_a    (copy_a[l]),
-        .o_copy_b    (copy_b[l]),
-        .i_opd_en    (p1_valid_r && lane_on[l]),
-        .i_opd_groups(p1_groups_r),
-        .i_opd_a     (opd_a[l]),
-        .i_opd_b     (opd_b[l]),
-        .i_op        (p2_op_r),
-        .i_sum_src   (p2_sum_src_r),
-        .i_wr_en     (p2_valid_r && !p2_node_r && lane_on[l]),
-        .i_wr_row    (p2_wr_row_r),
-        .o_leaf      (leaf_llr[l]),
-        .i_sum_en    (sum_en && lane_on[l]),
-        .i_sum_mask  (sum_mask),
-        .o_sum_valid (lane_sum_valid[l]),
-        .o_sum_neg   (sum_neg[l]),
-        .o_sum_pos   (sum_pos[l]),
-        .i_node_log  (node_log),
-        .o_node_llr  (node_llr[l]),
-        .i_sums_we   (sums_we[l]),
-        .i_sums_from (sums_from[l]),
-        .i_sums_mask (sums_mask),
-        .i_sums_clear(sums_clear & {NMAX_LOG{!answer_inner}}),
-        .i_beta      (beta[l]),
-        .o_sums      (sums[l]),
-        .i_pay_we    (pay_we[l]),
-        .i_pay_from  (pay_from[l]),
-        .i_pay_onehot(pay_onehot),
-        .i_pay_bits  (pay_bits[l]),
-        .o_payload   (payload[l])
-    );
-  end
 
   // rate-1 and spc nodes start once no earlier check can still stop the pass
-  assign load_req = (p2_valid_r && p2_node_r && node_ranked) || load_wait_r;
+  assign load_req = (node_read && node_ranked) || load_wait_r;
   assign load_go = load_req && (state_r == S_RUN) && !line_stop && !line_busy && !plain_seen_r
       && !(upd_valid_r && upd_check_r);
 
@@ -700,40 +432,40 @@ module ht_sclcore
       end_r <= 1'b0;
       depth_r <= '0;
     end else begin
-      upd_valid_r <= (leaf_p2 || sum_done || node_upd_valid) && (state_r == S_RUN) && !line_stop;
-      if (leaf_p2) begin
-        upd_fork_r  <= !p2_frozen_r;
-        upd_info_r  <= !p2_frozen_r;
-        upd_check_r <= p2_frozen_r;
-        upd_role_r  <= dec_role_r;
+      upd_valid_r <= (leaf_valid || sum_done || node_upd_valid) && (state_r == S_RUN) && !line_stop;
+      if (leaf_valid) begin
+        upd_fork_r  <= !leaf_frozen;
+        upd_info_r  <= !leaf_frozen;
+        upd_check_r <= leaf_frozen;
+        upd_role_r  <= leaf_role;
         for (int l = 0; l < LIST; l++) begin
           pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
-          pen1_r[l] <= (lane_on[l] && !p2_frozen_r && !leaf_llr[l][LLR_W-1])
+          pen1_r[l] <= (lane_on[l] && !leaf_frozen && !leaf_llr[l][LLR_W-1])
               ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
         end
-        fork_last_r <= p2_last_r;
+        fork_last_r <= leaf_last;
       end else if (node_upd_valid) begin
         upd_fork_r <= node_upd_fork;
         upd_info_r <= 1'b0;
         upd_check_r <= 1'b0;
         pen0_r <= node_pen0;
         pen1_r <= node_pen1;
-      end else if (sum_valid_r[1]) begin
+      end else if (sum_valid) begin
         upd_fork_r  <= node_class == NODE_REP;
         upd_info_r  <= node_class == NODE_REP;
         upd_check_r <= node_class == NODE_RATE0;
         upd_role_r  <= node_roles[0];
         for (int l = 0; l < LIST; l++) begin
-          pen0_r[l] <= !lane_on[l] ? '0 : (sum_first_r[1] ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
+          pen0_r[l] <= !lane_on[l] ? '0 : (sum_first ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
           pen1_r[l] <= (!lane_on[l] || node_class != NODE_REP) ? '0
-              : (sum_first_r[1] ? '0 : pen1_r[l]) + PM_W'(sum_pos[l]);
+              : (sum_first ? '0 : pen1_r[l]) + PM_W'(sum_pos[l]);
         end
       end
 
       if ((upd_valid_r && upd_fork_r) || bits_valid_r) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
-      if (((frozen_dec && p2_last_r) || (sum_done && node_class == NODE_RATE0 && node_final))
+      if (((leaf_valid && leaf_frozen && leaf_last) || (sum_done && node_class == NODE_RATE0 && node_final))
           && (state_r == S_RUN) && !line_stop)
         end_cnt_r <= 2'(END_DELAY);
       else if (end_cnt_r != '0) end_cnt_r <= end_cnt_r - 2'd1;
@@ -814,7 +546,7 @@ module ht_sclcore
         result_r.depth <= depth_r;
         if (i_final_found) begin
           result_r.rnti_idx <= i_final_rnti_idx;
-          result_r.payload  <= payload[i_final_lane] & a_mask;
+          result_r.payload  <= final_payload;
         end
       end else if (result_valid_r && i_result_ready) begin
         result_valid_r <= 1'b0;
@@ -868,24 +600,14 @@ module ht_sclcore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fork_wait_r |-> !o_upd_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> fork_wait_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> !p1_valid_r && !p2_valid_r && !upd_valid_r);
+      i_upd_valid |-> !leaf_valid && !node_read && !upd_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end |-> !fork_wait_r);
 
   // a node holds the walk until it is decided, and its sums never meet a leaf update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       node_busy_r && step_go |-> step.node || resume);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(leaf_p2 && sum_valid_r[1]));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_en |-> node_busy_r && (step_wait || !step_valid));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sum_valid_r[1] |-> lane_sum_valid == lane_on);
-
-  // pointers of a pass name only lanes below the list size
-  for (genvar l = 0; l < LIST; l++) begin : g_ptr_check
-    for (genvar s = 0; s < MEM_STAGES; s++) begin : g_stage
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          active_r[l] |-> active_r[ptr_r[l][s]]);
-    end
-  end
+      node_read |-> node_busy_r && (step_wait || !step_valid));
 
   // every check is settled before a fork answer, so a crc abort never hides an earlier crossing
   a_line_single :

@@ -109,6 +109,16 @@ module tb_sclcore;
   int stop_in_final;
   int stop_end_wait;
   pass_result_t last_expect;
+
+  // node classes met in a pass, and outcomes seen with each class at each list size
+  localparam int CLASSES = 5;
+  logic [CLASSES-1:0] pass_classes;
+  logic [CLASSES-1:0] abort_classes;
+  bit cov_equal[2][CLASSES];
+  bit cov_found[2][CLASSES];
+  bit cov_crc[2][CLASSES];
+  bit cov_line[2][CLASSES];
+  int node_aborts[2][CLASSES];
   longint cycle;
   int max_cycles[2][NMAX_LOG+1];
   bit verbose;
@@ -373,6 +383,16 @@ module tb_sclcore;
     tab_a[!bank] = int'($urandom_range(12, 96));
   endtask
 
+  always_ff @(posedge clk) begin
+    if (pass_valid && pass_ready) begin
+      pass_classes  <= '0;
+      abort_classes <= '0;
+    end else begin
+      if (u_dut.u_seq.take) pass_classes[u_dut.u_seq.i_node_class] <= 1'b1;
+      if (u_dut.abort_go && u_dut.node_busy_r) abort_classes[u_dut.node_class] <= 1'b1;
+    end
+  end
+
   // line stops that race a fork in flight, the end of the tree or the final selection
   always_ff @(posedge clk) begin
     if (rst_n && u_dut.line_go) begin
@@ -384,7 +404,8 @@ module tb_sclcore;
 
   task automatic run_pass(code_t code, bit list8, int rnti_count, logic [15:0] rnti[4],
                           logic signed [7:0] d[NMAX], bit bank, string tag,
-                          input line_t line = line_t'(LINE_DEFAULT));
+                          input line_t line = line_t'(LINE_DEFAULT),
+                          input llr_kind_e kind = LLR_CLEAN);
     pass_result_t expect_result;
     bit frozen[NMAX];
     int role[K_MAX];
@@ -442,6 +463,15 @@ module tb_sclcore;
     end
     passes++;
     last_expect = expect_result;
+    for (int c = int'(NODE_RATE0); c < CLASSES; c++) begin
+      if (pass_classes[c]) begin
+        if (kind inside {LLR_EQUAL_RANDOM, LLR_EQUAL_CODEWORD}) cov_equal[list8][c] = 1'b1;
+        if (expect_result.found) cov_found[list8][c] = 1'b1;
+        if (expect_result.crc_abort) cov_crc[list8][c] = 1'b1;
+        if (expect_result.line_abort) cov_line[list8][c] = 1'b1;
+      end
+      if (abort_classes[c]) node_aborts[list8][c]++;
+    end
     if (expect_result.found) found_count++;
     if (expect_result.line_abort) begin
       line_aborts++;
@@ -591,7 +621,8 @@ module tb_sclcore;
           payload = {$urandom, $urandom, $urandom};
           make_llrs(codes[c], kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
           tag = $sformatf("L%0d %s %s", list8 ? 8 : 2, names[c], kind_e.name());
-          run_pass(codes[c], list8, rnti_count, rnti, d, bit'(pass_idx % 2), tag);
+          run_pass(codes[c], list8, rnti_count, rnti, d, bit'(pass_idx % 2), tag,
+                   line_t'(LINE_DEFAULT), kind_e);
           pass_idx++;
         end
       end
@@ -615,7 +646,8 @@ module tb_sclcore;
       payload = {$urandom, $urandom, $urandom};
       make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
       run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
-               "random L%0d a%0d level%0d %s", list8 ? 8 : 2, a, level, kind_e.name()));
+               "random L%0d a%0d level%0d %s", list8 ? 8 : 2, a, level, kind_e.name()),
+               line_t'(LINE_DEFAULT), kind_e);
     end
 
     // reset in the middle of a pass, then a clean pass
@@ -691,7 +723,7 @@ module tb_sclcore;
         plain = ref_decode_pass(code, d, list8, rnti_count, rnti);
         line  = pick_line(shape, plain, code);
         run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
-                 "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line);
+                 "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line, kind_e);
         line_runs++;
         if (last_expect.found) line_found++;
         if (last_expect.crc_abort) line_crc++;
@@ -717,6 +749,22 @@ module tb_sclcore;
     for (int n = 5; n <= NMAX_LOG; n++) begin
       $display("N=%0d: longest pass %0d cycles at L=8, %0d cycles at L=2", 1 << n,
                max_cycles[1][n], max_cycles[0][n]);
+    end
+    // every node class at both list sizes with equal metrics, a find, a crc abort and a line abort
+    for (int l8 = 0; l8 < 2; l8++) begin
+      for (int c = int'(NODE_RATE0); c < CLASSES; c++) begin
+        node_class_e cls;
+        cls = node_class_e'(c);
+        $display(
+            "L%0d %s: equal %0d found %0d crc abort %0d line abort %0d, aborts at the node %0d",
+            l8 ? 8 : 2, cls.name(), cov_equal[l8][c], cov_found[l8][c], cov_crc[l8][c],
+            cov_line[l8][c], node_aborts[l8][c]);
+        if (nodes_on && !(cov_equal[l8][c] && cov_found[l8][c] && cov_crc[l8][c] && cov_line[l8][c]))
+        begin
+          $display("ERROR node coverage: L%0d %s misses an outcome", l8 ? 8 : 2, cls.name());
+          errors++;
+        end
+      end
     end
     if (parity_aborts == 0 || found_count == 0) begin
       $display("ERROR pattern coverage: no parity-bit abort or no found pass");
