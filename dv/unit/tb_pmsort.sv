@@ -8,7 +8,8 @@ module tb_pmsort;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int RUNS = 300;
   localparam int FORKS_PER_RUN = 14;
-  localparam int PASSES = 160;
+  localparam int PASSES = 240;
+  localparam int BATCH = 16;
 
   typedef logic [PM_W-1:0] pm_list_t[LIST];
   typedef bit flag_list_t[LIST];
@@ -32,6 +33,7 @@ module tb_pmsort;
   logic [LIST-1:0][PM_W-1:0] upd_pen0;
   logic [LIST-1:0][PM_W-1:0] upd_pen1;
   logic [ROLE_W-1:0] upd_role;
+  logic upd_info;
   logic [LIST-1:0] tb_live;
   logic chained;
   logic [LIST-1:0] sort_live;
@@ -50,6 +52,10 @@ module tb_pmsort;
   logic [2:0] rnti_count;
   logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
   logic [CRC_W-1:0] crc_init;
+  logic bits_valid;
+  logic [4:0] bits_count;
+  logic [BATCH-1:0][ROLE_W-1:0] bits_roles;
+  logic [LIST-1:0][BATCH-1:0] bits;
   logic dec_end;
   logic crc_upd_valid;
   logic [LIST-1:0][LIST_W-1:0] crc_upd_parent;
@@ -71,6 +77,14 @@ module tb_pmsort;
   int passes_empty = 0;
   int passes_past_failed = 0;
   int failed_lanes = 0;
+  int node_forks = 0;
+  int batches = 0;
+  int batch_aborts = 0;
+  int margin_inside = 0;
+  int margin_outside = 0;
+  int margin_equal = 0;
+  int passes_rejected = 0;
+  bit node_fork = 1'b0;
 
   // model of the list: metrics and live lanes as the sorter sees them
   pm_list_t m_pm;
@@ -98,7 +112,7 @@ module tb_pmsort;
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
       .i_upd_role  (upd_role),
-      .i_upd_info  (upd_fork),
+      .i_upd_info  (upd_info),
       .i_live      (sort_live),
       .o_sel_valid (sel_valid),
       .o_sel_fork  (sel_fork),
@@ -126,10 +140,10 @@ module tb_pmsort;
       .i_sel_role      (sel_role),
       .i_sel_info      (sel_info),
       .i_pm            (pm),
-      .i_bits_valid    (1'b0),
-      .i_bits_count    ('0),
-      .i_bits_roles    ('0),
-      .i_bits          ('0),
+      .i_bits_valid    (bits_valid),
+      .i_bits_count    (bits_count),
+      .i_bits_roles    (bits_roles),
+      .i_bits          (bits),
       .i_end           (dec_end),
       .o_upd_valid     (crc_upd_valid),
       .o_upd_parent    (crc_upd_parent),
@@ -227,6 +241,8 @@ module tb_pmsort;
     crc_start = 1'b0;
     upd_valid = 1'b0;
     upd_fork = 1'b0;
+    upd_info = 1'b1;
+    bits_valid = 1'b0;
     dec_end = 1'b0;
   endtask
 
@@ -238,6 +254,7 @@ module tb_pmsort;
       upd_pen1[l] = pen1[l];
     end
     upd_role = ROLE_W'(role);
+    upd_info = !node_fork;
   endtask
 
   // start both units, the list holds lane 0 with metric 0
@@ -429,12 +446,43 @@ module tb_pmsort;
     tb_live = pack_flags(m_live);
   endtask
 
+  // crc check of one decided bit on the model path of lane l
+  function automatic void model_bit(int l, int role, bit u, int a, int count,
+                                    logic [RNTI_W-1:0] ids[RNTI_MAX]);
+    logic [CRC_W-1:0] p;
+    if (role < a) begin
+      m_pay[l][role] = u;
+      return;
+    end
+    p = crc_remainder(a, m_pay[l]);
+    if (role < a + 8) begin
+      if (u != p[CRC_W-1-(role-a)]) m_mask[l] = '0;
+    end else begin
+      for (int t = 0; t < count; t++) begin
+        if (u != (p[CRC_W-1-(role-a)] ^ ids[t][RNTI_W-1-(role-a-8)])) m_mask[l][t] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic int model_matching();
+    int matching;
+    matching = 0;
+    for (int l = 0; l < LIST; l++) begin
+      if (m_live[l] && m_mask[l] != '0) matching++;
+      else if (m_live[l]) failed_lanes++;
+    end
+    return matching;
+  endfunction
+
   // one decoding pass through both units, with the crc unit closing the loop
-  task automatic run_pass(bit list8_mode, bit payload_first, int guide, int spread);
+  // With nodes set, the bits follow the interleaver of the code, and some of them come as nodes:
+  // forks that copy the parent state, then the node's bits as one batch.
+  task automatic run_pass(bit list8_mode, bit payload_first, int guide, int spread, bit nodes);
     int a;
     int k;
     int count;
     int tx;
+    int info;
     int roles[$];
     logic [RNTI_W-1:0] ids[RNTI_MAX];
     logic [A_MAX-1:0] tx_pay;
@@ -459,30 +507,35 @@ module tb_pmsort;
     end
 
     // information bit order
-    for (int j = 0; j < a; j++) roles.push_back(j);
-    roles.shuffle();
-    if (payload_first) begin
-      int crc_roles[$];
-      for (int j = a; j < k; j++) crc_roles.push_back(j);
-      crc_roles.shuffle();
-      roles = {roles, crc_roles};
+    if (nodes) begin
+      int pi[K_MAX];
+      ref_interleaver(k, pi);
+      for (int m = 0; m < k; m++) roles.push_back(pi[m]);
     end else begin
-      for (int j = a; j < k; j++) roles.push_back(j);
+      for (int j = 0; j < a; j++) roles.push_back(j);
       roles.shuffle();
+      if (payload_first) begin
+        int crc_roles[$];
+        for (int j = a; j < k; j++) crc_roles.push_back(j);
+        crc_roles.shuffle();
+        roles = {roles, crc_roles};
+      end else begin
+        for (int j = a; j < k; j++) roles.push_back(j);
+        roles.shuffle();
+      end
     end
 
     chained = 1'b1;
     start_pass(list8_mode, a, count, ids);
     aborted = 1'b0;
-    for (int info = 0; info < k && !aborted; info++) begin
-      int role;
+    info = 0;
+    while (info < k && !aborted) begin
       pm_list_t pen0;
       pm_list_t pen1;
       int parent[LIST];
       bit u[LIST];
       pm_list_t new_pm;
       flag_list_t new_live;
-      int matching;
       logic [A_MAX-1:0] old_pay[LIST];
       logic [RNTI_MAX-1:0] old_mask[LIST];
       bit old_sent[LIST];
@@ -497,58 +550,142 @@ module tb_pmsort;
         plain_update(pen0);
       end
 
-      // the transmitted bit is favoured on most leaves
-      role = roles[info];
-      for (int l = 0; l < LIST; l++) begin
-        logic [PM_W-1:0] magnitude;
-        bit favoured;
-        magnitude = PM_W'($urandom_range(spread > 1 ? 1 : 0, spread));
-        favoured  = $urandom_range(0, 99) < guide ? tx_bits[role] : 1'($urandom);
-        pen0[l]   = favoured ? magnitude : '0;
-        pen1[l]   = favoured ? '0 : magnitude;
-      end
+      if (nodes && $urandom_range(0, 2) == 0) begin
+        int node_bits;
+        int spoil_j;
+        logic [BATCH-1:0] batch_bits[LIST];
 
-      fork_update(pen0, pen1, role, parent, u, new_pm, new_live);
+        // forks inside the node, no crc check and no depth
+        node_bits = $urandom_range(1, BATCH);
+        if (node_bits > k - info) node_bits = k - info;
+        repeat ($urandom_range(
+            1, 3
+        )) begin
+          make_pens(spread > 1 ? PEN_LLR : PEN_TIES, pen0, pen1);
+          node_fork = 1'b1;
+          fork_update(pen0, pen1, $urandom_range(0, K_MAX - 1), parent, u, new_pm, new_live);
+          node_fork = 1'b0;
+          node_forks++;
+          old_pay  = m_pay;
+          old_mask = m_mask;
+          old_sent = m_sent;
+          for (int r = 0; r < LIST; r++) begin
+            m_live[r] = new_live[r];
+            m_sent[r] = 1'b0;
+            if (!new_live[r]) continue;
+            m_pay[r]  = old_pay[parent[r]];
+            m_mask[r] = old_mask[parent[r]];
+            m_sent[r] = old_sent[parent[r]] && !u[r];
+          end
+          @(negedge clk);
+          check(crc_upd_valid, "crc unit did not answer the node fork");
+          check(crc_upd_parent == sel_parent && crc_upd_bit == sel_bit,
+                "crc answer changed the node selection");
+          check(crc_live == pack_flags(m_live), "crc live after a node fork");
+          check(crc_depth == K_W'(info), "node fork counted in the depth");
+          check(!crc_abort, "node fork aborted");
+          if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
+        end
 
-      // crc on the survivors, failed paths stay in the list with an empty mask
-      old_pay  = m_pay;
-      old_mask = m_mask;
-      old_sent = m_sent;
-      matching = 0;
-      for (int r = 0; r < LIST; r++) begin
-        logic [CRC_W-1:0] p;
-        m_live[r] = new_live[r];
-        m_sent[r] = 1'b0;
-        if (!new_live[r]) continue;
-        m_pay[r]  = old_pay[parent[r]];
-        m_sent[r] = old_sent[parent[r]] && u[r] == tx_bits[role];
-        m_mask[r] = old_mask[parent[r]];
-        if (role < a) begin
-          m_pay[r][role] = u[r];
-        end else begin
-          p = crc_remainder(a, m_pay[r]);
-          if (role < a + 8) begin
-            if (u[r] != p[CRC_W-1-(role-a)]) m_mask[r] = '0;
-          end else begin
-            for (int t = 0; t < count; t++) begin
-              if (u[r] != (p[CRC_W-1-(role-a)] ^ ids[t][RNTI_W-1-(role-a-8)])) m_mask[r][t] = 1'b0;
-            end
+        // the node's bits, in leaf order; some batches spoil a parity bit on every path
+        spoil_j = -1;
+        if ($urandom_range(0, 3) == 0) begin
+          for (int j = node_bits - 1; j >= 0; j--) begin
+            if (roles[info+j] >= a && roles[info+j] < a + 8) spoil_j = j;
           end
         end
-        if (m_mask[r] != '0) matching++;
-        else failed_lanes++;
-      end
+        for (int l = 0; l < LIST; l++) begin
+          batch_bits[l] = BATCH'($urandom);
+          if (!m_live[l]) continue;
+          for (int j = 0; j < node_bits; j++) begin
+            int role;
+            bit b;
+            role = roles[info+j];
+            b = tx_bits[role];
+            if (!m_sent[l] && $urandom_range(0, 3) == 0) b = !b;
+            if (j == spoil_j) begin
+              logic [CRC_W-1:0] p;
+              p = crc_remainder(a, m_pay[l]);
+              b = !p[CRC_W-1-(role-a)];
+            end
+            m_sent[l] &= b == tx_bits[role];
+            model_bit(l, role, b, a, count, ids);
+            batch_bits[l][j] = b;
+          end
+        end
 
-      @(negedge clk);
-      check(crc_upd_valid, "crc unit did not answer the fork");
-      check(crc_upd_parent == sel_parent && crc_upd_bit == sel_bit,
-            "crc answer changed the selection");
-      what = $sformatf("crc live %b, expected %s at role %0d", crc_live, flags_text(m_live), role);
-      check(crc_live == pack_flags(m_live), what);
-      check(crc_depth == K_W'(info + 1), $sformatf("depth %0d, expected %0d", crc_depth, info + 1));
-      aborted = matching == 0;
-      check(crc_abort == aborted, "abort flag");
-      if (aborted) check(pm[0] == new_pm[0], "metric of lane 0 at the abort");
+        @(negedge clk);
+        bits_valid = 1'b1;
+        bits_count = 5'(node_bits);
+        for (int j = 0; j < BATCH; j++) begin
+          bits_roles[j] = j < node_bits ? ROLE_W'(roles[info+j]) :
+              ROLE_W'($urandom_range(0, k - 1));
+        end
+        for (int l = 0; l < LIST; l++) bits[l] = batch_bits[l];
+        @(negedge clk);
+        drive_idle();
+        bits_count = 5'($urandom);
+        bits_roles = '0;
+        bits = '1;
+        @(negedge clk);
+        check(!crc_upd_valid, "batch answered early");
+        @(negedge clk);
+        info += node_bits;
+        check(crc_upd_valid, "crc unit did not answer the batch");
+        for (int l = 0; l < LIST; l++) begin
+          check(crc_upd_parent[l] == LIST_W'(l) && !crc_upd_bit[l], "batch moved a path");
+        end
+        what = $sformatf("crc live %b after a batch, expected %s", crc_live, flags_text(m_live));
+        check(crc_live == pack_flags(m_live), what);
+        check(crc_depth == K_W'(info), $sformatf(
+              "depth %0d after a batch, expected %0d", crc_depth, info));
+        aborted = model_matching() == 0;
+        check(crc_abort == aborted, $sformatf("abort flag after a batch, expected %0d", aborted));
+        batches++;
+        if (aborted) batch_aborts++;
+      end else begin
+        int role;
+
+        // the transmitted bit is favoured on most leaves
+        role = roles[info];
+        for (int l = 0; l < LIST; l++) begin
+          logic [PM_W-1:0] magnitude;
+          bit favoured;
+          magnitude = PM_W'($urandom_range(spread > 1 ? 1 : 0, spread));
+          favoured  = $urandom_range(0, 99) < guide ? tx_bits[role] : 1'($urandom);
+          pen0[l]   = favoured ? magnitude : '0;
+          pen1[l]   = favoured ? '0 : magnitude;
+        end
+
+        fork_update(pen0, pen1, role, parent, u, new_pm, new_live);
+
+        // crc on the survivors, failed paths stay in the list with an empty mask
+        old_pay  = m_pay;
+        old_mask = m_mask;
+        old_sent = m_sent;
+        for (int r = 0; r < LIST; r++) begin
+          m_live[r] = new_live[r];
+          m_sent[r] = 1'b0;
+          if (!new_live[r]) continue;
+          m_pay[r]  = old_pay[parent[r]];
+          m_sent[r] = old_sent[parent[r]] && u[r] == tx_bits[role];
+          m_mask[r] = old_mask[parent[r]];
+          model_bit(r, role, u[r], a, count, ids);
+        end
+        info++;
+
+        @(negedge clk);
+        check(crc_upd_valid, "crc unit did not answer the fork");
+        check(crc_upd_parent == sel_parent && crc_upd_bit == sel_bit,
+              "crc answer changed the selection");
+        what =
+            $sformatf("crc live %b, expected %s at role %0d", crc_live, flags_text(m_live), role);
+        check(crc_live == pack_flags(m_live), what);
+        check(crc_depth == K_W'(info), $sformatf("depth %0d, expected %0d", crc_depth, info));
+        aborted = model_matching() == 0;
+        check(crc_abort == aborted, "abort flag");
+        if (aborted) check(pm[0] == new_pm[0], "metric of lane 0 at the abort");
+      end
       if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
     end
 
@@ -556,13 +693,38 @@ module tb_pmsort;
       passes_aborted++;
     end else begin
       int best;
+      int lowest;
       int best_rnti;
+      int mode;
+      bit found;
       bit skipped;
 
-      // a noisy last frozen leaf on some passes lets failed paths overtake the transmitted one
-      if ($urandom_range(0, 2) == 0) begin
+      // a last frozen leaf sets the final metrics: the best metric on a failed lane where there is
+      // one and the others around the detection margin above it, all metrics equal, or a noisy
+      // leaf that lets failed paths overtake the transmitted one
+      mode = $urandom_range(0, 3);
+      if (mode != 0) begin
         pm_list_t late;
-        for (int l = 0; l < LIST; l++) late[l] = m_sent[l] ? PM_W'($urandom_range(100, 300)) : '0;
+        int top;
+        int low_lane;
+        int step;
+        top = 0;
+        low_lane = 0;
+        for (int l = 0; l < LIST; l++) begin
+          if (m_live[l] && int'(m_pm[l]) > top) top = int'(m_pm[l]);
+          if (m_live[l] && m_mask[l] == '0 && $urandom_range(0, 1) == 0) low_lane = l;
+        end
+        if (m_mask[low_lane] != '0) begin
+          for (int l = 0; l < LIST; l++) if (m_live[l] && m_mask[l] == '0) low_lane = l;
+        end
+        step = DETECT_MARGIN + $urandom_range(0, 1);
+        for (int l = 0; l < LIST; l++) begin
+          int target;
+          target = top;
+          if (mode == 1 && l != low_lane) target = top + step + 20 * $urandom_range(0, 1);
+          if (mode == 3) target = int'(m_pm[l]) + (m_sent[l] ? $urandom_range(1, 150) : 0);
+          late[l] = PM_W'(target - int'(m_pm[l]));
+        end
         plain_update(late);
         @(negedge clk);
       end
@@ -574,12 +736,17 @@ module tb_pmsort;
       dec_end = 1'b0;
       check(!final_valid, "final selection too early");
       @(negedge clk);
-      best = -1;
+      check(!final_valid, "final selection too early");
+      @(negedge clk);
+      best   = -1;
+      lowest = -1;
       for (int l = 0; l < LIST; l++) begin
         if (m_live[l] && m_mask[l] != '0 && (best < 0 || m_pm[l] < m_pm[best])) best = l;
+        if (m_live[l] && (lowest < 0 || m_pm[l] < m_pm[lowest])) lowest = l;
       end
+      found = best >= 0 && int'(m_pm[best]) <= int'(m_pm[lowest]) + DETECT_MARGIN;
       check(final_valid, "no final selection");
-      check(final_found == (best >= 0), "found flag");
+      check(final_found == found, $sformatf("found flag %0d, expected %0d", final_found, found));
       if (best >= 0) begin
         skipped = 1'b0;
         for (int l = 0; l < LIST; l++) begin
@@ -587,9 +754,8 @@ module tb_pmsort;
                                                (m_pm[l] == m_pm[best] && l < best)))
             skipped = 1'b1;
         end
-        if (skipped) passes_past_failed++;
         best_rnti = 0;
-        for (int t = RNTI_MAX - 1; t >= 0; t--) if (m_mask[best][t]) best_rnti = t;
+        if (found) for (int t = RNTI_MAX - 1; t >= 0; t--) if (m_mask[best][t]) best_rnti = t;
         ok = final_lane == LIST_W'(best) && final_metric == m_pm[best];
         ok &= final_rnti_idx == 2'(best_rnti);
         what = $sformatf(
@@ -602,8 +768,14 @@ module tb_pmsort;
             best_rnti
         );
         check(ok, what);
-        passes_found++;
+        if (found) passes_found++;
+        else passes_rejected++;
+        if (found && skipped) passes_past_failed++;
+        if (int'(m_pm[best]) - int'(m_pm[lowest]) == DETECT_MARGIN && found) margin_inside++;
+        if (int'(m_pm[best]) - int'(m_pm[lowest]) == DETECT_MARGIN + 1 && !found) margin_outside++;
+        if (mode == 2 && found) margin_equal++;
       end else begin
+        check(final_lane == '0, "final lane with no matching path");
         passes_empty++;
       end
       @(negedge clk);
@@ -653,6 +825,9 @@ module tb_pmsort;
     rnti_count = 3'd1;
     rnti = '0;
     crc_init = '0;
+    bits_count = '0;
+    bits_roles = '0;
+    bits = '0;
     drive_idle();
     repeat (4) @(negedge clk);
     check(!sel_valid && !crc_upd_valid && !final_valid, "outputs not idle in reset");
@@ -674,8 +849,9 @@ module tb_pmsort;
       // a weak channel on every eighth pass, a clean one on odd passes
       guide = pass % 8 == 0 ? 50 : pass % 2 == 1 ? 100 : 97;
 
-      // every fifth pass has penalties of 0 and 1, so the final lanes tie
-      run_pass($urandom_range(0, 3) != 0, pass % 4 != 0, guide, pass % 5 == 1 ? 1 : 60);
+      // every fifth pass has penalties of 0 and 1, so the final lanes tie; every third has nodes
+      run_pass($urandom_range(0, 3) != 0, pass % 4 != 0, guide, pass % 5 == 1 ? 1 : 60,
+               pass % 3 == 2);
       if (pass == PASSES / 2) reset_in_fork();
     end
 
@@ -683,10 +859,23 @@ module tb_pmsort;
         passes_past_failed == 0) begin
       check(1'b0, "a fork, a found pass, an aborted pass or a failed path never happened");
     end
+    if (node_forks == 0 || batches == 0 || batch_aborts == 0) begin
+      check(1'b0, "no node fork, no batch or no abort inside a batch");
+    end
+    if (margin_inside == 0 || margin_outside == 0 || margin_equal == 0 || passes_rejected == 0) begin
+      check(1'b0,
+            "the detection margin was not met exactly, passed by one or met with equal metrics");
+    end
     $display("%0d forks checked, %0d passes found, %0d aborted, %0d ended empty", forks_checked,
              passes_found, passes_aborted, passes_empty);
     $display("%0d failed lanes carried, %0d found passes with a failed path of smaller metric",
              failed_lanes, passes_past_failed);
+    $display("%0d node forks, %0d batches, %0d aborted in a batch", node_forks, batches,
+             batch_aborts);
+    $display(
+        "%0d passes rejected by the margin, %0d found at the margin, %0d rejected one above it",
+        passes_rejected, margin_inside, margin_outside);
+    $display("%0d found with equal metrics", margin_equal);
     if (failures == 0) $display("TEST pmsort PASS");
     else $display("TEST pmsort FAIL: %s (%0d mismatches)", first_failure, failures);
     $finish;
