@@ -219,8 +219,8 @@ module ht_sclnode
   end
 
   // stage 3, rank of every position and the eight least reliable
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
+  for (genvar l = 0; l < LIST; l++) begin : g_rank
+    always_comb begin
       for (int i = 0; i < NODE_BITS_MAX; i++) begin
         bits_t beaten_by;
         for (int other = 0; other < NODE_BITS_MAX; other++) begin
