@@ -140,7 +140,7 @@ module ht_sclcore
   logic node_busy_r;
   logic node_rate0;
   logic node_ranked;
-  logic [STAGE_W-1:0] unit_log_r;
+  logic [STAGE_W-1:0] check_log;
 
   // rate-1 and spc nodes
   logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] node_llr;
@@ -291,20 +291,14 @@ module ht_sclcore
 
   // node in progress, from its read step until it is decided
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      node_busy_r <= 1'b0;
-      unit_log_r  <= '0;
-    end else if (pass_go) begin
-      node_busy_r <= 1'b0;
-      unit_log_r  <= '0;
-    end else begin
-      if (step_go && step.node) node_busy_r <= 1'b1;
-      else if (resume) node_busy_r <= 1'b0;
-
-      if (step_go && step.node) unit_log_r <= step.stage;
-      else if (chk_in) unit_log_r <= '0;
-    end
+    if (!i_rst_n) node_busy_r <= 1'b0;
+    else if (pass_go) node_busy_r <= 1'b0;
+    else if (step_go && step.node) node_busy_r <= 1'b1;
+    else if (resume) node_busy_r <= 1'b0;
   end
+
+  // leaves in the next check, a frozen leaf whose update is in flight coming before any node
+  assign check_log = (node_busy_r && !(upd_valid_r && upd_check_r && !node_rate0)) ? node_log : '0;
 
   ht_sclpath u_path (
       .i_clk         (i_clk),
@@ -491,7 +485,7 @@ module ht_sclcore
       .i_load       (pass_go),
       .i_line       (i_pass_cfg.line),
       .i_enable     (state_r == S_RUN || state_r == S_FINAL),
-      .i_size_log   (unit_log_r),
+      .i_size_log   (check_log),
       .i_check      (chk_in),
       .i_check_abort(!plain_seen_r && i_abort),
       .i_check_depth(plain_seen_r ? depth_r : i_depth),

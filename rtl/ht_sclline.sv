@@ -199,7 +199,7 @@ module ht_sclline
 
   always_comb begin
     line_expect = LINE_W'(offset_r) * LINE_W'(256)
-        + LINE_W'(leaves_r + (1 << i_size_log)) * LINE_W'(slope_r);
+        + LINE_W'(leaves_r + (1 << size_log_r)) * LINE_W'(slope_r);
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
   end
@@ -207,16 +207,12 @@ module ht_sclline
   always_ff @(posedge i_clk) begin
     if (i_load) offset_r <= i_line.offset;
     if (!i_rst_n || i_load) leaves_r <= 0;
-    else if (i_check) leaves_r <= leaves_r + (1 << i_size_log);
+    else if (i_check) leaves_r <= leaves_r + (1 << size_log_r);
     line_expect_r <= {line_expect_r[1:0], line_expect};
     min_expect_r <= {min_expect_r[1:0], min_expect};
     size_log_r <= i_size_log;
   end
 
-  a_size_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check && !$past(
-      i_load
-  ) |-> size_log_r == i_size_log);
   a_line_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk2_valid_r |-> {hi_r, chk2_lo_r} == line_expect_r[1]);
