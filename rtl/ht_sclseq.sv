@@ -114,12 +114,11 @@ module ht_sclseq
   assign take = step_valid_r && step_gap_r && !i_stop && node_whole(i_node_class, stage_r);
   assign take_last = leaf_r | ((LEAF_W'(1) << stage_r) - LEAF_W'(1));
   assign take_count = node_info_count(i_node_class, stage_r);
-  assign take_reload = stage_r > STAGE_W'(FRZ_ROW_LOG);
+  assign take_reload = (stage_r > STAGE_W'(FRZ_ROW_LOG)) || (&take_last[FRZ_ROW_LOG-1:0]);
   assign take_info_end = (WINDOW_W + 1)'(info_r[WINDOW_W-1:0]) + (WINDOW_W + 1)'(take_count);
   assign role_pair = {role_nxt_r, role_cur_r};
 
-  assign frz_shift = (i_step_go && leaf_step && (&leaf_r[FRZ_ROW_LOG-1:0]))
-      || (take && !take_reload && (&take_last[FRZ_ROW_LOG-1:0]));
+  assign frz_shift = i_step_go && leaf_step && (&leaf_r[FRZ_ROW_LOG-1:0]);
   assign role_shift = (i_step_go && leaf_step && !leaf_frozen && (&info_r[WINDOW_W-1:0]))
       || (take && take_info_end[WINDOW_W]);
 
@@ -137,7 +136,10 @@ module ht_sclseq
     end
   end
 
-  // frozen flags, sixteen leaves a row; a node wider than a row reloads both rows behind it
+  // frozen flags, sixteen leaves a row
+  // A node that ends a row reloads both rows behind it rather than shifting, because a frozen
+  // leaf that ended the row before it may have shifted two cycles earlier and left the next row
+  // still in flight.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frz_row_r <= '0;
@@ -319,6 +321,8 @@ module ht_sclseq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       frz_shift |-> frz_fill_r == '0 && frz_reload_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) role_shift |-> role_fill_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> role_fill_r == '0 && frz_reload_r == '0);
 `endif
 
 endmodule
