@@ -11,14 +11,15 @@ package ht_ref_pkg;
     int rnti_count;
     logic [15:0] rnti[4];
     cand_word_t cand[CAND_MAX];
-    line_t line[2][5];
+    line_t line[2][LEVELS];
+    bit line_written[2][LEVELS];
   } ref_job_t;
 
   localparam int IL_MAX = 164;
   localparam int SUBBLOCKS = 32;
-  localparam int RATE1_MAX = 16;
-  localparam int SPC_MAX = 16;
-  localparam int REP_MAX = 64;
+  localparam int RATE1_MAX = 2 ** RATE1_MAX_LOG;
+  localparam int SPC_MAX = 2 ** SPC_MAX_LOG;
+  localparam int REP_MAX = 2 ** REP_MAX_LOG;
   localparam logic [CRC_W-1:0] REF_CRC24C = 24'hB2B117;
 
   job_stats_t last_job_stats;
@@ -272,9 +273,187 @@ package ht_ref_pkg;
     return lhs > rhs;
   endfunction
 
-  function automatic pass_result_t ref_decode_pass(code_t code, logic signed [7:0] d[NMAX],
-                                                   bit list8, int rnti_count, logic [15:0] rnti[4],
-                                                   input line_t line = ht_pkg::LINE_DEFAULT);
+  // decoding events over every pass since ref_cover_clear, by list size
+  localparam int COV_FROZEN_LEAF = 0;
+  localparam int COV_INFO_LEAF = 1;
+  localparam int COV_RATE0 = 2;
+  localparam int COV_RATE1 = 3;
+  localparam int COV_REP = 4;
+  localparam int COV_SPC = 5;
+  localparam int COV_NODE_TIE = 6;
+  localparam int COV_CRC_ABORT = 7;
+  localparam int COV_LINE_ABORT = 8;
+  localparam int COV_MARGIN = 9;
+  localparam int COV_FOUND = 10;
+  localparam int COV_EVENTS = 11;
+
+  int unsigned ref_cover[2][COV_EVENTS];
+
+  function automatic void ref_cover_clear();
+    for (int s = 0; s < 2; s++) for (int v = 0; v < COV_EVENTS; v++) ref_cover[s][v] = 0;
+  endfunction
+
+  function automatic string ref_cover_text(bit list8);
+    return $sformatf(
+        "list %0d: frozen leaves %0d, information leaves %0d, rate-0 %0d, rate-1 %0d, repetition %0d, SPC %0d, tied node forks %0d, crc aborts %0d, line aborts %0d, margin rejects %0d, found %0d",
+        list8 ? LIST : 2,
+        ref_cover[list8][COV_FROZEN_LEAF],
+        ref_cover[list8][COV_INFO_LEAF],
+        ref_cover[list8][COV_RATE0],
+        ref_cover[list8][COV_RATE1],
+        ref_cover[list8][COV_REP],
+        ref_cover[list8][COV_SPC],
+        ref_cover[list8][COV_NODE_TIE],
+        ref_cover[list8][COV_CRC_ABORT],
+        ref_cover[list8][COV_LINE_ABORT],
+        ref_cover[list8][COV_MARGIN],
+        ref_cover[list8][COV_FOUND]
+    );
+  endfunction
+
+  // state of one lane; alpha and beta hold stage s at [2^s, 2^(s+1)), beta the left-child
+  // decisions, node the decisions of the node being decoded
+  typedef struct {
+    logic signed [7:0] alpha[NMAX];
+    bit beta[NMAX];
+    bit node[NMAX];
+    logic [A_MAX-1:0] payload;
+    logic [CRC_W-1:0] syndrome;
+    logic [RNTI_MAX-1:0] mask;
+    logic [15:0] pm;
+    bit held;
+  } ref_lane_t;
+
+  // f and g from the parent stages down to stage s for the node that starts at this leaf
+  function automatic void ref_descend(inout ref_lane_t lane, input logic signed [7:0] d[NMAX],
+                                      input int n_log, input int leaf, input int s);
+    int top;
+    top = n_log;
+    if (leaf > 0) begin
+      top = 1;
+      while (((leaf >> (top - 1)) & 1) == 0) top++;
+    end
+    for (int stage = top - 1; stage >= s; stage--) begin
+      int half = 1 << stage;
+      for (int i = 0; i < half; i++) begin
+        logic signed [7:0] upper;
+        logic signed [7:0] lower;
+        if (stage + 1 == n_log) begin
+          upper = d[i];
+          lower = d[i+half];
+        end else begin
+          upper = lane.alpha[2*half+i];
+          lower = lane.alpha[2*half+i+half];
+        end
+        if (stage == top - 1 && leaf > 0)
+          lane.alpha[half+i] = ref_g(upper, lower, lane.beta[half+i]);
+        else lane.alpha[half+i] = ref_f(upper, lower);
+      end
+    end
+  endfunction
+
+  // node decisions into the partial sums of the stages above it
+  function automatic void ref_partial_sums(inout ref_lane_t lane, input int n_log, input int first,
+                                           input int s);
+    bit cur[NMAX];
+    int stage;
+    int index;
+    for (int i = 0; i < NMAX; i++) cur[i] = (i < (1 << s)) ? lane.node[i] : 1'b0;
+    stage = s;
+    index = first >> s;
+    while (stage < n_log) begin
+      int half = 1 << stage;
+      if (index % 2 == 0) begin
+        for (int i = 0; i < half; i++) lane.beta[half+i] = cur[i];
+        break;
+      end
+      for (int i = 0; i < half; i++) begin
+        cur[half+i] = cur[i];
+        cur[i] = lane.beta[half+i] ^ cur[i];
+      end
+      stage++;
+      index = index / 2;
+    end
+  endfunction
+
+  function automatic int ref_magnitude(logic signed [7:0] llr);
+    return (llr < 0) ? -int'(llr) : int'(llr);
+  endfunction
+
+  // node positions by (|alpha|, index), least reliable first
+  function automatic void ref_rank(ref_lane_t lane, input int s, output int q[NODE_BITS_MAX]);
+    int width = 1 << s;
+    for (int i = 0; i < NODE_BITS_MAX; i++) q[i] = i;
+    for (int i = 1; i < width; i++) begin
+      int pos = q[i];
+      int at = i;
+      while (at > 0 && ref_magnitude(
+          lane.alpha[width+q[at-1]]
+      ) > ref_magnitude(
+          lane.alpha[width+pos]
+      )) begin
+        q[at] = q[at-1];
+        at--;
+      end
+      q[at] = pos;
+    end
+  endfunction
+
+  // one fork over the list, the child of rank r taking lane r with its parent's state
+  function automatic void ref_fork(bit list8, inout ref_lane_t lanes[LIST],
+                                   input logic [15:0] pen0[8], input logic [15:0] pen1[8],
+                                   output bit u[8], output bit tie);
+    logic [15:0] pm[8];
+    bit held[8];
+    int parent[8];
+    logic [15:0] new_pm[8];
+    bit new_held[8];
+    ref_lane_t old[LIST];
+    logic [15:0] first_metric;
+    bit seen;
+
+    tie = 1'b1;
+    seen = 1'b0;
+    first_metric = '0;
+    for (int lane = 0; lane < LIST; lane++) begin
+      pm[lane]   = lanes[lane].pm;
+      held[lane] = lanes[lane].held;
+      if (!held[lane]) continue;
+      for (int child = 0; child < 2; child++) begin
+        logic [15:0] metric;
+        metric = ref_pm_add(pm[lane], (child == 1) ? pen1[lane] : pen0[lane]);
+        if (seen && metric != first_metric) tie = 1'b0;
+        first_metric = metric;
+        seen = 1'b1;
+      end
+    end
+    ref_select(list8, pm, held, pen0, pen1, parent, u, new_pm, new_held);
+    old = lanes;
+    for (int lane = 0; lane < LIST; lane++) begin
+      if (new_held[lane]) lanes[lane] = old[parent[lane]];
+      lanes[lane].pm   = new_pm[lane];
+      lanes[lane].held = new_held[lane];
+    end
+  endfunction
+
+  // one decided information bit k of the pass through the crc, j = Pi(k)
+  function automatic void ref_crc_step(inout ref_lane_t lane, input int j, input bit u, input int a,
+                                       input logic [15:0] rnti[4], input logic [CRC_W-1:0] row);
+    if (j < a) begin
+      lane.payload[j] = u;
+      if (u) lane.syndrome ^= row;
+    end else if (j < a + 8) begin
+      if (u != lane.syndrome[CRC_W-1-(j-a)]) lane.mask = '0;
+    end else begin
+      for (int r = 0; r < RNTI_MAX; r++) begin
+        if (u != (lane.syndrome[CRC_W-1-(j-a)] ^ rnti[r][RNTI_W-1-(j-a-8)])) lane.mask[r] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic pass_result_t ref_pass_core(code_t code, logic signed [7:0] d[NMAX], bit list8,
+                                                 int rnti_count, logic [15:0] rnti[4], line_t line,
+                                                 bit nodes, output int unsigned events[COV_EVENTS]);
     // one copy for all callers, since Verilator inlines a function at every call by default
     /*verilator no_inline_task*/
     pass_result_t result;
@@ -282,200 +461,249 @@ package ht_ref_pkg;
     int n_log = int'(code.n_log);
     int a = int'(code.a);
     int k_total = int'(code.k);
+    int list_max = list8 ? LIST : 2;
     bit frozen[NMAX];
     int role[K_MAX];
     node_class_e cls[2*NMAX];
     logic [CRC_W-1:0] rows[A_MAX];
     logic [RNTI_MAX-1:0] all_rntis;
+    ref_lane_t lanes[LIST];
     int info;
-    bit passing;
-
-    // lane state, tree stage s at [2^s, 2^(s+1)) and beta holding left-child decisions, a failed
-    // path keeps its lane with an empty mask
-    logic signed [7:0] alpha[LIST][NMAX];
-    bit beta[LIST][NMAX];
-    logic [A_MAX-1:0] payload[LIST];
-    logic [CRC_W-1:0] syndrome[LIST];
-    logic [RNTI_MAX-1:0] mask[LIST];
-    logic [15:0] pm[LIST];
-    bit held[LIST];
-    logic signed [7:0] leaf_llr[LIST];
-    bit cur[NMAX];
-
-    // fork scratch
-    logic signed [7:0] alpha_old[LIST][NMAX];
-    bit beta_old[LIST][NMAX];
-    logic [A_MAX-1:0] payload_old[LIST];
-    logic [CRC_W-1:0] syndrome_old[LIST];
-    logic [RNTI_MAX-1:0] mask_old[LIST];
-    logic [15:0] pen0[8];
-    logic [15:0] pen1[8];
-    int parent[8];
-    bit u[8];
-    logic [15:0] new_pm[8];
-    bit new_held[8];
+    int leaf;
 
     result = '0;
+    for (int v = 0; v < COV_EVENTS; v++) events[v] = 0;
     ref_tables(code, frozen, role, cls);
     for (int m = 0; m < A_MAX; m++) rows[m] = (m < a) ? ref_crc_row(m) : '0;
     all_rntis = '0;
     for (int r = 0; r < RNTI_MAX; r++) if (r < rnti_count) all_rntis[r] = 1'b1;
 
     for (int lane = 0; lane < LIST; lane++) begin
-      held[lane] = (lane == 0);
-      pm[lane] = '0;
-      payload[lane] = '0;
-      syndrome[lane] = ref_crc_init(a);
-      mask[lane] = all_rntis;
-      leaf_llr[lane] = '0;
+      lanes[lane].held = (lane == 0);
+      lanes[lane].pm = '0;
+      lanes[lane].payload = '0;
+      lanes[lane].syndrome = ref_crc_init(a);
+      lanes[lane].mask = all_rntis;
       for (int i = 0; i < NMAX; i++) begin
-        alpha[lane][i] = '0;
-        beta[lane][i]  = 1'b0;
+        lanes[lane].alpha[i] = '0;
+        lanes[lane].beta[i]  = 1'b0;
+        lanes[lane].node[i]  = 1'b0;
       end
     end
 
     info = 0;
-    for (int leaf = 0; leaf < size; leaf++) begin
-      int top;
+    leaf = 0;
+    while (leaf < size) begin
+      int s;
+      int width;
+      int bits;
+      node_class_e kind;
+      logic [15:0] pen0[8];
+      logic [15:0] pen1[8];
+      bit u[8];
+      bit tie;
+      bit crc_abort;
+      logic [15:0] best_pm;
 
-      // stage whose right child holds this leaf, then f down to the leaf
-      top = n_log;
-      if (leaf > 0) begin
-        top = 1;
-        while (((leaf >> (top - 1)) & 1) == 0) top++;
-      end
-      for (int lane = 0; lane < LIST; lane++) begin
-        if (!held[lane]) continue;
-        for (int s = top - 1; s >= 0; s--) begin
-          int half = 1 << s;
-          for (int i = 0; i < half; i++) begin
-            logic signed [7:0] upper;
-            logic signed [7:0] lower;
-            if (s + 1 == n_log) begin
-              upper = d[i];
-              lower = d[i+half];
-            end else begin
-              upper = alpha[lane][2*half+i];
-              lower = alpha[lane][2*half+i+half];
-            end
-            if (s == top - 1 && leaf > 0)
-              alpha[lane][half+i] = ref_g(upper, lower, beta[lane][half+i]);
-            else alpha[lane][half+i] = ref_f(upper, lower);
-          end
-        end
-        leaf_llr[lane] = alpha[lane][1];
-      end
-
-      if (frozen[leaf]) begin
-        for (int lane = 0; lane < LIST; lane++) begin
-          if (held[lane]) pm[lane] = ref_pm_add(pm[lane], ref_penalty(1'b0, leaf_llr[lane]));
-        end
-        for (int lane = 0; lane < LIST; lane++) u[lane] = 1'b0;
-      end else begin
-        int j = role[info];
-
-        // fork
-        for (int lane = 0; lane < LIST; lane++) begin
-          pen0[lane] = ref_penalty(1'b0, leaf_llr[lane]);
-          pen1[lane] = ref_penalty(1'b1, leaf_llr[lane]);
-        end
-        ref_select(list8, pm, held, pen0, pen1, parent, u, new_pm, new_held);
-        alpha_old = alpha;
-        beta_old = beta;
-        payload_old = payload;
-        syndrome_old = syndrome;
-        mask_old = mask;
-        for (int lane = 0; lane < LIST; lane++) begin
-          held[lane] = new_held[lane];
-          pm[lane]   = new_pm[lane];
-          if (!new_held[lane] || parent[lane] == lane) continue;
-          alpha[lane] = alpha_old[parent[lane]];
-          beta[lane] = beta_old[parent[lane]];
-          payload[lane] = payload_old[parent[lane]];
-          syndrome[lane] = syndrome_old[parent[lane]];
-          mask[lane] = mask_old[parent[lane]];
-        end
-
-        // crc on the survivors, a failed path only loses its mask
-        for (int lane = 0; lane < LIST; lane++) begin
-          if (!held[lane]) continue;
-          if (j < a) begin
-            payload[lane][j] = u[lane];
-            if (u[lane]) syndrome[lane] ^= rows[a-1-j];
-          end else if (j < a + 8) begin
-            if (u[lane] != syndrome[lane][CRC_W-1-(j-a)]) mask[lane] = '0;
-          end else begin
-            for (int r = 0; r < RNTI_MAX; r++) begin
-              if (u[lane] != (syndrome[lane][CRC_W-1-(j-a)] ^ rnti[r][RNTI_W-1-(j-a-8)]))
-                mask[lane][r] = 1'b0;
-            end
-          end
-        end
-
-        // abort when every path has failed
-        passing = 1'b0;
-        for (int lane = 0; lane < LIST; lane++) if (held[lane] && mask[lane] != '0) passing = 1'b1;
-        if (!passing) begin
-          result.found = 1'b0;
-          result.crc_abort = 1'b1;
-          result.metric = new_pm[0];
-          result.depth = K_W'(info + 1);
-          return result;
-        end
-        info++;
-      end
-
-      // metric line on every path, failed or not
-      begin
-        logic [15:0] best_pm;
-        best_pm = PM_SAT;
-        for (int lane = 0; lane < LIST; lane++) begin
-          if (held[lane] && pm[lane] < best_pm) best_pm = pm[lane];
-        end
-        if (ref_line_exceeded(line, best_pm, leaf + 1)) begin
-          result.found = 1'b0;
-          result.line_abort = 1'b1;
-          result.metric = best_pm;
-          result.depth = K_W'(info);
-          return result;
-        end
-      end
-
-      // partial sums
-      for (int lane = 0; lane < LIST; lane++) begin
-        int stage;
-        int node;
-        if (!held[lane]) continue;
-        cur[0] = u[lane];
-        stage  = 0;
-        node   = leaf;
-        while (stage < n_log) begin
-          int half = 1 << stage;
-          if (node % 2 == 0) begin
-            for (int i = 0; i < half; i++) beta[lane][half+i] = cur[i];
+      // first qualifying node on the way down that starts at this leaf
+      s = 0;
+      kind = frozen[leaf] ? NODE_RATE0 : NODE_REP;
+      if (nodes) begin
+        int top;
+        top = 0;
+        while (top < n_log - 1 && ((leaf >> top) & 1) == 0) top++;
+        for (int stage = top; stage >= 1; stage--) begin
+          node_class_e c = cls[(1<<(n_log-stage))+(leaf>>stage)];
+          if (c != NODE_GENERAL) begin
+            s = stage;
+            kind = c;
             break;
           end
-          for (int i = 0; i < half; i++) begin
-            cur[half+i] = cur[i];
-            cur[i] = beta[lane][half+i] ^ cur[i];
-          end
-          stage++;
-          node = node / 2;
         end
+      end
+      width = 1 << s;
+      bits  = 0;
+      for (int lane = 0; lane < LIST; lane++) begin
+        if (lanes[lane].held) ref_descend(lanes[lane], d, n_log, leaf, s);
+      end
+
+      case (kind)
+        NODE_RATE0: begin
+          events[(s==0)?COV_FROZEN_LEAF : COV_RATE0]++;
+          for (int lane = 0; lane < LIST; lane++) begin
+            logic [15:0] sum;
+            if (!lanes[lane].held) continue;
+            sum = '0;
+            for (int i = 0; i < width; i++) begin
+              if (lanes[lane].alpha[width+i] < 0)
+                sum += 16'(ref_magnitude(lanes[lane].alpha[width+i]));
+              lanes[lane].node[i] = 1'b0;
+            end
+            lanes[lane].pm = ref_pm_add(lanes[lane].pm, sum);
+          end
+        end
+
+        NODE_REP: begin
+          events[(s==0)?COV_INFO_LEAF : COV_REP]++;
+          for (int lane = 0; lane < LIST; lane++) begin
+            pen0[lane] = '0;
+            pen1[lane] = '0;
+            if (!lanes[lane].held) continue;
+            for (int i = 0; i < width; i++) begin
+              if (lanes[lane].alpha[width+i] < 0)
+                pen0[lane] += 16'(ref_magnitude(lanes[lane].alpha[width+i]));
+              else pen1[lane] += 16'(ref_magnitude(lanes[lane].alpha[width+i]));
+            end
+          end
+          ref_fork(list8, lanes, pen0, pen1, u, tie);
+          for (int lane = 0; lane < LIST; lane++) begin
+            if (!lanes[lane].held) continue;
+            for (int i = 0; i < width; i++) lanes[lane].node[i] = u[lane];
+          end
+          bits = 1;
+        end
+
+        NODE_RATE1, NODE_SPC: begin
+          int forks;
+          int first_fork;
+          bit spc;
+          spc = (kind == NODE_SPC);
+          events[spc?COV_SPC : COV_RATE1]++;
+
+          // hard decisions, then the parity correction of an SPC node
+          for (int lane = 0; lane < LIST; lane++) begin
+            int q[NODE_BITS_MAX];
+            bit parity;
+            if (!lanes[lane].held) continue;
+            parity = 1'b0;
+            for (int i = 0; i < width; i++) begin
+              lanes[lane].node[i] = (lanes[lane].alpha[width+i] < 0);
+              parity ^= lanes[lane].node[i];
+            end
+            if (spc && parity) begin
+              ref_rank(lanes[lane], s, q);
+              lanes[lane].node[q[0]] = ~lanes[lane].node[q[0]];
+              lanes[lane].pm =
+                  ref_pm_add(lanes[lane].pm, 16'(ref_magnitude(lanes[lane].alpha[width+q[0]])));
+            end
+          end
+
+          if (spc) begin
+            forks = ((list_max < width) ? list_max : width) - 1;
+            first_fork = 1;
+          end else begin
+            forks = (list_max - 1 < width) ? list_max - 1 : width;
+            first_fork = 0;
+          end
+
+          for (int t = first_fork; t < first_fork + forks; t++) begin
+            for (int lane = 0; lane < LIST; lane++) begin
+              int q[NODE_BITS_MAX];
+              int flip;
+              pen0[lane] = '0;
+              pen1[lane] = '0;
+              if (!lanes[lane].held) continue;
+              ref_rank(lanes[lane], s, q);
+              flip = ref_magnitude(lanes[lane].alpha[width+q[t]]);
+              if (spc) begin
+                int least = ref_magnitude(lanes[lane].alpha[width+q[0]]);
+                bit moved = lanes[lane].node[q[0]] != (lanes[lane].alpha[width+q[0]] < 0);
+                flip = moved ? flip - least : flip + least;
+              end
+              pen1[lane] = 16'(flip);
+            end
+            ref_fork(list8, lanes, pen0, pen1, u, tie);
+            if (tie) events[COV_NODE_TIE]++;
+            for (int lane = 0; lane < LIST; lane++) begin
+              int q[NODE_BITS_MAX];
+              if (!lanes[lane].held || !u[lane]) continue;
+              ref_rank(lanes[lane], s, q);
+              lanes[lane].node[q[t]] = ~lanes[lane].node[q[t]];
+              if (spc) lanes[lane].node[q[0]] = ~lanes[lane].node[q[0]];
+            end
+          end
+          bits = spc ? width - 1 : width;
+        end
+
+        default: ;
+      endcase
+
+      // information bits u = beta G of the node, in leaf order through the crc
+      crc_abort = 1'b0;
+      if (bits > 0) begin
+        bit passing;
+        passing = 1'b0;
+        for (int lane = 0; lane < LIST; lane++) begin
+          bit v [NMAX];
+          int k;
+          if (!lanes[lane].held) continue;
+          for (int i = 0; i < NMAX; i++) v[i] = (i < width) ? lanes[lane].node[i] : 1'b0;
+          for (int h = 1; h < width; h = h * 2) begin
+            for (int i = 0; i < width; i++) if ((i & h) == 0) v[i] ^= v[i+h];
+          end
+          k = info;
+          for (int i = 0; i < width; i++) begin
+            int j;
+            if (frozen[leaf+i]) continue;
+            j = role[k];
+            ref_crc_step(lanes[lane], j, v[i], a, rnti, (j < a) ? rows[a-1-j] : '0);
+            k++;
+          end
+          if (lanes[lane].mask != '0) passing = 1'b1;
+        end
+        info += bits;
+        crc_abort = !passing;
+      end
+      leaf += width;
+
+      best_pm = PM_SAT;
+      for (int lane = 0; lane < LIST; lane++) begin
+        if (lanes[lane].held && lanes[lane].pm < best_pm) best_pm = lanes[lane].pm;
+      end
+      result.in_line = !ref_line_exceeded(line, best_pm, leaf);
+
+      // crc abort ahead of the line
+      if (crc_abort) begin
+        events[COV_CRC_ABORT]++;
+        result.crc_abort = 1'b1;
+        result.metric = lanes[0].pm;
+        result.depth = K_W'(info);
+        return result;
+      end
+      if (!result.in_line) begin
+        events[COV_LINE_ABORT]++;
+        result.line_abort = 1'b1;
+        result.metric = best_pm;
+        result.depth = K_W'(info);
+        return result;
+      end
+
+      for (int lane = 0; lane < LIST; lane++) begin
+        if (lanes[lane].held) ref_partial_sums(lanes[lane], n_log, leaf - width, s);
       end
     end
 
-    // best passing lane by (metric, lane), lowest rnti left in its mask
+    // best passing lane by (metric, lane), reported only within the margin of the list's best
     begin
       int best = -1;
+      logic [15:0] least;
+      least = PM_SAT;
       for (int lane = 0; lane < LIST; lane++) begin
-        if (held[lane] && mask[lane] != '0 && (best < 0 || pm[lane] < pm[best])) best = lane;
+        if (!lanes[lane].held) continue;
+        if (lanes[lane].pm < least) least = lanes[lane].pm;
+        if (lanes[lane].mask != '0 && (best < 0 || lanes[lane].pm < lanes[best].pm)) best = lane;
       end
-      result.found   = 1'b1;
-      result.metric  = pm[best];
-      result.depth   = K_W'(k_total);
-      result.payload = payload[best];
-      for (int r = RNTI_MAX - 1; r >= 0; r--) if (mask[best][r]) result.rnti_idx = 2'(r);
+      result.depth = K_W'(k_total);
+      if (best < 0) return result;
+      result.metric = lanes[best].pm;
+      if (int'(lanes[best].pm) - int'(least) <= DETECT_MARGIN) begin
+        events[COV_FOUND]++;
+        result.found   = 1'b1;
+        result.payload = lanes[best].payload;
+        for (int r = RNTI_MAX - 1; r >= 0; r--) if (lanes[best].mask[r]) result.rnti_idx = 2'(r);
+      end else begin
+        events[COV_MARGIN]++;
+      end
     end
     return result;
   endfunction
@@ -506,8 +734,34 @@ package ht_ref_pkg;
     end
   endfunction
 
+  function automatic pass_result_t ref_decode_pass(
+      code_t code, logic signed [7:0] d[NMAX], bit list8, int rnti_count, logic [15:0] rnti[4],
+      input line_t line = ht_pkg::LINE_DEFAULT, input bit nodes = 1'b1);
+    pass_result_t result;
+    int unsigned  events [COV_EVENTS];
+    result = ref_pass_core(code, d, list8, rnti_count, rnti, line, nodes, events);
+    for (int v = 0; v < COV_EVENTS; v++) ref_cover[list8][v] += events[v];
+    return result;
+  endfunction
+
+  // line of a pass, the package default for a word that the job left unwritten
+  function automatic line_t ref_job_line(ref_job_t job, bit list8, cand_word_t cand);
+    int g = int'(level_index(cand.level));
+    return job.line_written[list8][g] ? job.line[list8][g] : LINE_DEFAULTS[list8][g];
+  endfunction
+
+  function automatic void ref_pass_stats(inout job_stats_t stats, input pass_result_t pass);
+    stats.passes++;
+    if (pass.crc_abort || pass.line_abort) begin
+      stats.aborts++;
+      stats.depth += 32'(pass.depth);
+    end
+  endfunction
+
+  // With the adaptive list a candidate is decoded at list size 2 first and again at list size 8
+  // when that pass did not find it, did not cross its line, and ended with its metric in line.
   function automatic void ref_decode_job(ref_job_t job, logic [5:0] llr[$], bit cce_error[256],
-                                         ref record_t rec[$], input bit list8 = 1'b1);
+                                         ref record_t rec[$], input bit adaptive_en);
     int count = (job.cand_count > CAND_MAX) ? CAND_MAX : job.cand_count;
     job_stats_t stats;
 
@@ -537,21 +791,32 @@ package ht_ref_pkg;
             e_llr.push_back((i < llr.size()) ? llr[i] : 6'd0);
           end
           ref_recover(code, e_llr, d);
-          pass = ref_decode_pass(code, d, list8, job.rnti_count, job.rnti,
-                                 job.line[list8][level_index(cand.level)]);
-          stats.passes++;
-          if (pass.crc_abort || pass.line_abort) begin
-            stats.aborts++;
-            stats.depth += 32'(pass.depth);
+
+          if (adaptive_en) begin
+            pass = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti,
+                                   ref_job_line(job, 1'b0, cand));
+            ref_pass_stats(stats, pass);
+            if (!pass.found && !pass.line_abort && pass.in_line) begin
+              pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                                     ref_job_line(job, 1'b1, cand));
+              ref_pass_stats(stats, pass);
+              stats.reruns++;
+              r.reran = 1'b1;
+            end
+          end else begin
+            pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                                   ref_job_line(job, 1'b1, cand));
+            ref_pass_stats(stats, pass);
           end
-          r.metric = pass.metric;
+
+          r.metric  = pass.metric;
+          r.aborted = pass.crc_abort | pass.line_abort;
           if (pass.found) begin
             r.status   = ST_FOUND;
             r.rnti_idx = pass.rnti_idx;
             r.payload  = pass.payload;
           end else begin
-            r.status  = ST_NOT_FOUND;
-            r.aborted = pass.crc_abort | pass.line_abort;
+            r.status = ST_NOT_FOUND;
           end
         end
       end

@@ -50,7 +50,12 @@ module tb_ref;
     job.rnti_count = 1;
     for (int r = 0; r < 4; r++) job.rnti[r] = '0;
     for (int c = 0; c < CAND_MAX; c++) job.cand[c] = '0;
-    for (int s = 0; s < 2; s++) for (int g = 0; g < 5; g++) job.line[s][g] = LINE_DEFAULT;
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < LEVELS; g++) begin
+        job.line[s][g] = LINE_DEFAULT;
+        job.line_written[s][g] = 1'b0;
+      end
+    end
     return job;
   endfunction
 
@@ -59,6 +64,15 @@ module tb_ref;
     line.offset = 16'(offset);
     line.slope  = 16'(slope);
     return line;
+  endfunction
+
+  function automatic void set_lines(ref ref_job_t job, input line_table_t lines);
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < LEVELS; g++) begin
+        job.line[s][g] = lines[s][g];
+        job.line_written[s][g] = 1'b1;
+      end
+    end
   endfunction
 
   function automatic line_table_t same_lines(line_t line);
@@ -487,12 +501,14 @@ module tb_ref;
         if (k == k_total - 1) begin
           result.found   = 1'b1;
           result.depth   = K_W'(k_total);
+          result.in_line = 1'b1;
           result.payload = payload;
           for (int r = RNTI_MAX - 1; r >= 0; r--) if (mask[r]) result.rnti_idx = 2'(r);
         end
       end
       if (best < 0) begin
         result.crc_abort = 1'b1;
+        result.in_line = 1'b1;
         result.depth = K_W'(k + 1);
         return result;
       end
@@ -500,30 +516,80 @@ module tb_ref;
     return result;
   endfunction
 
-  task automatic check_job(string name, vec_job_t vj, logic [5:0] llr[$], record_t rec[$],
-                           job_stats_t stats, ref int found, ref int outside);
-    int decoded = 0;
-    int not_found = 0;
-    check(rec.size() == vj.job.cand_count, $sformatf("%s: record count", name));
+  // record and statistics of every decoded candidate against its passes, with the adaptive list
+  // rule restated here
+  task automatic check_passes(string name, ref_job_t job, logic [5:0] llr[$], record_t rec[$],
+                              job_stats_t stats, bit adaptive);
+    job_stats_t want;
+    want = '0;
+    check(rec.size() == job.cand_count, $sformatf("%s: record count", name));
     foreach (rec[c]) begin
+      logic signed [7:0] d[NMAX];
+      code_t code;
+      pass_result_t pass;
+      bit reran;
       check(rec[c].cand == CAND_W'(c), $sformatf("%s: record %0d candidate field", name, c));
-      if (!(rec[c].status inside {ST_CONFIG_ERROR, ST_BUS_ERROR})) decoded++;
-      if (rec[c].status == ST_FOUND) begin
-        check(
-            int'(rec[c].rnti_idx) < vj.job.rnti_count && (rec[c].payload >> vj.job.cand[c].a) == '0 &&
-              !rec[c].aborted,
-            $sformatf("%s: found record %0d fields", name, c));
+      if (rec[c].status inside {ST_CONFIG_ERROR, ST_BUS_ERROR}) continue;
+      code = cand_input(job.cand[c], llr, d);
+      reran = 1'b0;
+      pass = ref_decode_pass(code, d, !adaptive, job.rnti_count, job.rnti,
+                             ref_job_line(job, !adaptive, job.cand[c]));
+      want.passes++;
+      if (pass.crc_abort || pass.line_abort) begin
+        want.aborts++;
+        want.depth += 32'(pass.depth);
       end
-      if (rec[c].status == ST_NOT_FOUND) begin
-        not_found++;
-        check(rec[c].aborted && rec[c].payload == '0 && rec[c].rnti_idx == '0, $sformatf(
-              "%s: not-found record %0d fields", name, c));
+      if (adaptive && !pass.found && !pass.line_abort && pass.in_line) begin
+        reran = 1'b1;
+        pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                               ref_job_line(job, 1'b1, job.cand[c]));
+        want.passes++;
+        want.reruns++;
+        if (pass.crc_abort || pass.line_abort) begin
+          want.aborts++;
+          want.depth += 32'(pass.depth);
+        end
+      end
+      check(
+          !(pass.crc_abort && pass.line_abort) && !(pass.found && (pass.crc_abort ||
+            pass.line_abort)),
+          $sformatf("%s: candidate %0d pass %s", name, c, pass_str(pass)));
+      check(
+          rec[c].metric == pass.metric && rec[c].reran == reran &&
+              rec[c].aborted == (pass.crc_abort | pass.line_abort) && rec[c].reserved == '0,
+          $sformatf("%s: record %0d flags and metric against its pass %s", name, c, pass_str(pass)
+          ));
+      if (pass.found) begin
+        check(
+            (rec[c].status == ST_FOUND && rec[c].payload == pass.payload) ||
+                rec[c].status == ST_DUPLICATE,
+            $sformatf("%s: record %0d status %0d, pass found", name, c, rec[c].status));
+        check(
+            rec[c].rnti_idx == pass.rnti_idx && int'(rec[c].rnti_idx) < job.rnti_count &&
+              (pass.payload >> job.cand[c].a) == '0,
+            $sformatf("%s: found record %0d fields", name, c));
+      end else begin
+        check(rec[c].status == ST_NOT_FOUND && rec[c].payload == '0 && rec[c].rnti_idx == '0,
+              $sformatf("%s: not-found record %0d fields", name, c));
       end
     end
-    check(stats.passes == 32'(decoded), $sformatf(
-          "%s: passes %0d, expected %0d", name, stats.passes, decoded));
-    check(stats.reruns == 0, $sformatf("%s: reruns", name));
-    check(stats.aborts == 32'(not_found), $sformatf("%s: aborts", name));
+    check(stats == want, $sformatf(
+          "%s: statistics %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+          name,
+          stats.passes,
+          stats.reruns,
+          stats.aborts,
+          stats.depth,
+          want.passes,
+          want.reruns,
+          want.aborts,
+          want.depth
+          ));
+  endtask
+
+  task automatic check_job(string name, vec_job_t vj, logic [5:0] llr[$], record_t rec[$],
+                           job_stats_t stats, bit adaptive, ref int found, ref int outside);
+    check_passes(name, vj.job, llr, rec, stats, adaptive);
 
     // candidates on cces without a tx against the all-zero prediction
     if (vj.sigma == 0.0) begin
@@ -548,7 +614,7 @@ module tb_ref;
           continue;
         end
         expect_pass = zero_llr_pass(code, vj.job.rnti_count, vj.job.rnti);
-        pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti);
+        pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti, LINE_DEFAULT, 1'b0);
         check(pass == expect_pass, $sformatf(
               "%s: all-zero candidate %0d gave %s, predicted %s",
               name,
@@ -560,16 +626,7 @@ module tb_ref;
                   expect_pass
               )
               ));
-        if (expect_pass.found) begin
-          check(
-              rec[c].metric == '0 && (rec[c].status == ST_DUPLICATE ||
-                (rec[c].status == ST_FOUND && rec[c].payload == expect_pass.payload &&
-                 rec[c].rnti_idx == expect_pass.rnti_idx)),
-              $sformatf("%s: all-zero candidate %0d record", name, c));
-        end else begin
-          check(rec[c].status == ST_NOT_FOUND && rec[c].metric == '0 && rec[c].aborted, $sformatf(
-                "%s: all-zero candidate %0d record", name, c));
-        end
+        check(rec[c].metric == '0, $sformatf("%s: all-zero candidate %0d metric", name, c));
       end
     end
 
@@ -595,7 +652,7 @@ module tb_ref;
           $display("%s: tx on CCE %0d level %0d A %0d to RNTI %h outside the job: %s", name,
                    vj.tx[t].first, vj.tx[t].level, vj.tx[t].a, vj.tx[t].rnti, pass_str(pass));
           outside++;
-          check(rec[c].status == ST_NOT_FOUND && rec[c].aborted, $sformatf(
+          check(rec[c].status == ST_NOT_FOUND, $sformatf(
                 "%s: tx on CCE %0d level %0d to RNTI %h outside the job reported (status %0d)",
                 name,
                 vj.tx[t].first,
@@ -656,52 +713,56 @@ module tb_ref;
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
 
     foreach (jobs[j]) begin
-      logic [5:0] llr[$];
-      record_t rec[$];
-      record_t clean[$];
-      vec_job_t vj = jobs[j];
-      vec_job_t big;
-      string name = $sformatf("job %0d", j);
-      vj.job.line = lines;
-      plant(vj, llr);
-      ref_decode_job(vj.job, llr, cce_error, rec);
-      foreach (rec[c]) begin
-        $display(
-            "%s cand %0d: CCE %0d level %0d A %0d status %0d rnti %0d metric %0d abort %0d payload %h",
-            name, c, vj.job.cand[c].first_cce, vj.job.cand[c].level, vj.job.cand[c].a,
-            rec[c].status, rec[c].rnti_idx, rec[c].metric, rec[c].aborted, rec[c].payload);
-      end
-      check_job(name, vj, llr, rec, ref_last_stats(), found, outside);
-      clean = rec;
-
-      // a fetch error on the CCE of the first tx
-      if (vj.tx.size() > 0) begin
-        int bad = vj.tx[0].first;
-        cce_error[bad] = 1'b1;
-        ref_decode_job(vj.job, llr, cce_error, rec);
-        cce_error[bad] = 1'b0;
+      for (int adaptive = 0; adaptive < 2; adaptive++) begin
+        logic [5:0] llr[$];
+        record_t rec[$];
+        record_t clean[$];
+        vec_job_t vj = jobs[j];
+        vec_job_t big;
+        string name = $sformatf("job %0d adaptive %0d", j, adaptive);
+        set_lines(vj.job, lines);
+        plant(vj, llr);
+        ref_decode_job(vj.job, llr, cce_error, rec, adaptive[0]);
         foreach (rec[c]) begin
-          cand_word_t cw = vj.job.cand[c];
-          if (int'(cw.first_cce) <= bad && bad < int'(cw.first_cce) + int'(cw.level)) begin
-            check(
-                rec[c].status == ST_BUS_ERROR && rec[c].metric == '0 && rec[c].payload == '0 &&
-                  rec[c].rnti_idx == '0 && !rec[c].aborted,
-                $sformatf("%s: bus error on candidate %0d", name, c));
-          end else if (clean[c].status != ST_DUPLICATE) begin
-            check(rec[c] == clean[c], $sformatf(
-                  "%s: candidate %0d changed by an unrelated bus error", name, c));
+          $display(
+              "%s cand %0d: CCE %0d level %0d A %0d status %0d rnti %0d metric %0d rerun %0d abort %0d payload %h",
+              name, c, vj.job.cand[c].first_cce, vj.job.cand[c].level, vj.job.cand[c].a,
+              rec[c].status, rec[c].rnti_idx, rec[c].metric, rec[c].reran, rec[c].aborted,
+              rec[c].payload);
+        end
+        check_job(name, vj, llr, rec, ref_last_stats(), adaptive[0], found, outside);
+        clean = rec;
+
+        // a fetch error on the CCE of the first tx
+        if (vj.tx.size() > 0) begin
+          int bad = vj.tx[0].first;
+          cce_error[bad] = 1'b1;
+          ref_decode_job(vj.job, llr, cce_error, rec, adaptive[0]);
+          cce_error[bad] = 1'b0;
+          foreach (rec[c]) begin
+            cand_word_t cw = vj.job.cand[c];
+            if (int'(cw.first_cce) <= bad && bad < int'(cw.first_cce) + int'(cw.level)) begin
+              check(
+                  rec[c].status == ST_BUS_ERROR && rec[c].metric == '0 && rec[c].payload == '0 &&
+                    rec[c].rnti_idx == '0 && !rec[c].aborted && !rec[c].reran,
+                  $sformatf("%s: bus error on candidate %0d", name, c));
+            end else if (clean[c].status != ST_DUPLICATE) begin
+              check(rec[c] == clean[c], $sformatf(
+                    "%s: candidate %0d changed by an unrelated bus error", name, c));
+            end
           end
         end
-      end
 
-      // the job's candidates repeated up to 48, so later copies are duplicates
-      big = vj;
-      big.job.cand_count = CAND_MAX;
-      for (int c = vj.job.cand_count; c < CAND_MAX && vj.job.cand_count > 0; c++) begin
-        big.job.cand[c] = vj.job.cand[c%vj.job.cand_count];
+        // the job's candidates repeated up to 48, so later copies are duplicates
+        big = vj;
+        big.job.cand_count = CAND_MAX;
+        for (int c = vj.job.cand_count; c < CAND_MAX && vj.job.cand_count > 0; c++) begin
+          big.job.cand[c] = vj.job.cand[c%vj.job.cand_count];
+        end
+        ref_decode_job(big.job, llr, cce_error, rec, adaptive[0]);
+        check_job({name, " repeated"}, big, llr, rec, ref_last_stats(), adaptive[0], found,
+                  outside);
       end
-      ref_decode_job(big.job, llr, cce_error, rec);
-      check_job({name, " repeated"}, big, llr, rec, ref_last_stats(), found, outside);
     end
   endtask
 
@@ -731,49 +792,24 @@ module tb_ref;
     for (int i = 0; i < 32 * CCE_LLRS; i++) llr.push_back(quantize(8.0 * normal()));
   endfunction
 
-  task automatic test_noise(bit expect_no_detection, line_table_t lines, output int depth_sum,
-                            output int line_aborts, output int k_sum);
+  task automatic test_noise(bit expect_no_detection, line_table_t lines, bit adaptive,
+                            output int depth_sum, output int line_aborts, output int k_sum);
     ref_job_t job;
     logic [5:0] llr[$];
     bit cce_error[256];
     record_t rec[$];
     job_stats_t stats;
     int found = 0;
-    int crc_aborts = 0;
-    depth_sum   = 0;
-    line_aborts = 0;
     noise_job(job, llr, k_sum);
-    job.line = lines;
+    set_lines(job, lines);
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
-    ref_decode_job(job, llr, cce_error, rec);
+    ref_cover_clear();
+    ref_decode_job(job, llr, cce_error, rec, adaptive);
     stats = ref_last_stats();
-    check(rec.size() == CAND_MAX, "noise job record count");
-    for (int c = 0; c < CAND_MAX - 4; c++) begin
-      pass_result_t pass;
-      logic signed [7:0] d[NMAX];
-      code_t code;
-      code = cand_input(job.cand[c], llr, d);
-      pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                             lines[1][level_index(job.cand[c].level)]);
-      line_aborts += int'(pass.line_abort);
-      crc_aborts += int'(pass.crc_abort);
-      if (pass.line_abort || pass.crc_abort) depth_sum += int'(pass.depth);
-      check(
-          !(pass.line_abort && pass.crc_abort) && pass.found == (rec[c].status == ST_FOUND) &&
-              pass.metric == rec[c].metric,
-          $sformatf("noise candidate %0d against its pass", c));
-      if (rec[c].status == ST_FOUND) begin
-        found++;
-        check(
-            !rec[c].aborted && int'(rec[c].rnti_idx) < job.rnti_count &&
-              (rec[c].payload >> job.cand[c].a) == '0,
-            $sformatf("noise candidate %0d found record fields", c));
-      end else begin
-        check(
-            rec[c].status == ST_NOT_FOUND && rec[c].aborted && rec[c].payload == '0 && rec[c].rnti_idx == '0,
-            $sformatf("noise candidate %0d record fields", c));
-      end
-    end
+    line_aborts = int'(ref_cover[0][COV_LINE_ABORT] + ref_cover[1][COV_LINE_ABORT]);
+    depth_sum = int'(stats.depth);
+    check_passes($sformatf("noise job, adaptive %0d", adaptive), job, llr, rec, stats, adaptive);
+    for (int c = 0; c < CAND_MAX - 4; c++) found += int'(rec[c].status == ST_FOUND);
     for (int c = CAND_MAX - 4; c < CAND_MAX; c++) begin
       record_t expect_rec;
       expect_rec = '0;
@@ -781,16 +817,14 @@ module tb_ref;
       expect_rec.cand = CAND_W'(c);
       check(rec[c] == expect_rec, $sformatf("config error record %0d", c));
     end
-    check(
-        stats.passes == CAND_MAX - 4 && stats.aborts == 32'(CAND_MAX - 4 - found) && stats.reruns == 0,
-        "noise job pass counts");
-    check(
-        stats.aborts == 32'(line_aborts + crc_aborts) && stats.depth == 32'(depth_sum) &&
-            stats.depth < 32'(k_sum),
-        "noise job depth");
+    check(stats.passes >= 32'(CAND_MAX - 4) && stats.depth < 32'(k_sum) * stats.passes,
+          "noise job pass counts");
     $display(
-        "noise job: %0d of %0d candidates found, %0d aborted passes (%0d on the line), depth %0d of %0d",
-        found, CAND_MAX - 4, stats.aborts, line_aborts, stats.depth, k_sum);
+        "noise job, adaptive %0d: %0d of %0d candidates found, %0d passes, %0d reruns, %0d aborted passes (%0d on the line), depth %0d, information bits %0d",
+        adaptive, found, CAND_MAX - 4, stats.passes, stats.reruns, stats.aborts, line_aborts,
+        stats.depth, k_sum);
+    $display("%s", ref_cover_text(1'b0));
+    $display("%s", ref_cover_text(1'b1));
     if (expect_no_detection) check(found == 0, $sformatf("%0d noise candidates found", found));
   endtask
 
@@ -861,15 +895,15 @@ module tb_ref;
     // the first leaf above the offset, at both list sizes
     for (int list8 = 0; list8 < 2; list8++) begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, list8[0], 1, rnti, make_line(10, 0));
+      pass = ref_decode_pass(code, d, list8[0], 1, rnti, make_line(10, 0), 1'b0);
       check(pass == expect_abort, $sformatf(
             "line leaf, offset 10, list8 %0d: %s", list8, pass_str(pass)));
     end
     begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric - 1, 0));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric - 1, 0), 1'b0);
       check(pass == expect_abort, $sformatf("line leaf, offset below: %s", pass_str(pass)));
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric, 0));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric, 0), 1'b0);
       check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
             "line leaf, offset equal to the metric: %s", pass_str(pass)));
     end
@@ -880,47 +914,60 @@ module tb_ref;
           "line leaf: the slope edge does not tell the leaf count apart");
     begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge - 1));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge - 1), 1'b0);
       check(pass == expect_abort, $sformatf(
             "line leaf, slope %0d: %s", slope_edge - 1, pass_str(pass)));
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge), 1'b0);
       check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
             "line leaf, slope %0d: %s", slope_edge, pass_str(pass)));
     end
   endtask
 
   // The smallest metric never falls, and lane 0 holds it after a fork, so a pass that ends on the
-  // crc peaks at its reported metric. A line at that metric cannot end it first, and one just below
-  // ends it on the line at an earlier leaf.
+  // crc peaks at its reported metric. A line at that metric cannot end it first. One just below
+  // ends it on the line at an earlier leaf, or at an earlier node, unless the metric crossed the
+  // line inside the node that aborts on the crc, where the crc abort wins.
   task automatic test_line_crc_first();
     ref_job_t job;
     logic [5:0] llr[$];
     int k_sum;
-    int tested = 0;
+    int tested[2] = '{0, 0};
+    int same_node = 0;
     noise_job(job, llr, k_sum);
-    for (int c = 0; c < CAND_MAX - 4; c++) begin
-      logic signed [7:0] d[NMAX];
-      code_t code;
-      pass_result_t pass;
-      pass_result_t at;
-      pass_result_t below;
-      code = cand_input(job.cand[c], llr, d);
-      pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti);
-      if (!pass.crc_abort || pass.metric == '0) continue;
-      tested++;
-      at =
-          ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, make_line(int'(pass.metric), 0));
-      check(at == pass, $sformatf(
-            "crc first, candidate %0d: line at its metric gave %s", c, pass_str(at)));
-      below = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                              make_line(int'(pass.metric) - 1, 0));
-      check(
-          below.line_abort && !below.crc_abort && !below.found && below.metric == pass.metric &&
-              below.depth < pass.depth && below.payload == '0 && below.rnti_idx == '0,
-          $sformatf("crc first, candidate %0d: line below its metric gave %s", c, pass_str(below)));
+    for (int nodes = 0; nodes < 2; nodes++) begin
+      for (int c = 0; c < CAND_MAX - 4; c++) begin
+        logic signed [7:0] d[NMAX];
+        code_t code;
+        pass_result_t pass;
+        pass_result_t at;
+        pass_result_t below;
+        string name;
+        code = cand_input(job.cand[c], llr, d);
+        pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, LINE_DEFAULT, nodes[0]);
+        if (!pass.crc_abort || pass.metric == '0) continue;
+        tested[nodes]++;
+        name = $sformatf("crc first, nodes %0d, candidate %0d", nodes, c);
+        at = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                             make_line(int'(pass.metric), 0), nodes[0]);
+        check(at == pass, $sformatf("%s: line at its metric gave %s", name, pass_str(at)));
+        below = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
+                                make_line(int'(pass.metric) - 1, 0), nodes[0]);
+        if (nodes && below.crc_abort) begin
+          check(below.metric == pass.metric && below.depth == pass.depth && !below.in_line,
+                $sformatf("%s: line below its metric gave %s", name, pass_str(below)));
+          same_node++;
+          continue;
+        end
+        check(
+            below.line_abort && !below.crc_abort && !below.found && below.metric == pass.metric &&
+                below.depth < pass.depth && below.payload == '0 && below.rnti_idx == '0,
+            $sformatf("%s: line below its metric gave %s", name, pass_str(below)));
+      end
     end
-    $display("crc first: %0d crc-aborted noise passes", tested);
-    check(tested > 0, "crc first: no noise pass ended on the crc");
+    $display(
+        "crc first: %0d crc-aborted noise passes bit by bit, %0d with nodes, %0d of them crossing the line in the aborting node",
+        tested[0], tested[1], same_node);
+    check(tested[0] > 0 && tested[1] > 0, "crc first: no noise pass ended on the crc");
   endtask
 
   // A noiseless DCI decoded for another RNTI keeps metric 0 until the first RNTI bit that differs.
@@ -989,7 +1036,8 @@ module tb_ref;
     check(tested > 0, "other RNTI: no noiseless tx in the vectors");
   endtask
 
-  // the job hands each pass the line of its list size and level
+  // the job hands each pass the line of its list size and level, the list-2 lines only with the
+  // adaptive list
   task automatic test_line_select();
     int levels[LEVELS] = '{1, 2, 4, 8, 16};
     ref_job_t job;
@@ -1003,19 +1051,25 @@ module tb_ref;
       record_t plain[$];
       record_t rec[$];
       ref_job_t lined;
-      ref_decode_job(job, llr, cce_error, plain, list8[0]);
+      bit adaptive = !list8[0];
+      ref_decode_job(job, llr, cce_error, plain, adaptive);
 
-      // a line of the other list size changes nothing
-      lined = job;
-      for (int g = 0; g < LEVELS; g++) lined.line[1-list8][g] = make_line(0, 0);
-      ref_decode_job(lined, llr, cce_error, rec, list8[0]);
-      check(rec == plain, $sformatf(
-            "line select, list8 %0d: the other list size's lines applied", list8));
+      // without the adaptive list the list-2 lines change nothing
+      if (!adaptive) begin
+        lined = job;
+        for (int g = 0; g < LEVELS; g++) begin
+          lined.line[0][g] = make_line(0, 0);
+          lined.line_written[0][g] = 1'b1;
+        end
+        ref_decode_job(lined, llr, cce_error, rec, adaptive);
+        check(rec == plain, "line select: list-2 lines applied without the adaptive list");
+      end
 
       for (int g = 0; g < LEVELS; g++) begin
         lined = job;
         lined.line[list8][g] = make_line(0, 0);
-        ref_decode_job(lined, llr, cce_error, rec, list8[0]);
+        lined.line_written[list8][g] = 1'b1;
+        ref_decode_job(lined, llr, cce_error, rec, adaptive);
         foreach (rec[c]) begin
           if (c < CAND_MAX - 4 && int'(job.cand[c].level) == levels[g]) begin
             logic signed [7:0] d[NMAX];
@@ -1023,10 +1077,12 @@ module tb_ref;
             pass_result_t pass;
             code = cand_input(job.cand[c], llr, d);
             pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, make_line(0, 0));
-            check(
-                rec[c].metric == pass.metric && (rec[c].status == ST_FOUND) == pass.found &&
-                    rec[c].aborted == (pass.crc_abort | pass.line_abort),
-                $sformatf("line select, list8 %0d: candidate %0d against its pass", list8, c));
+            if (!adaptive || pass.line_abort || pass.found) begin
+              check(
+                  rec[c].metric == pass.metric && (rec[c].status == ST_FOUND) == pass.found &&
+                      rec[c].aborted == (pass.crc_abort | pass.line_abort) && !rec[c].reran,
+                  $sformatf("line select, list8 %0d: candidate %0d against its pass", list8, c));
+            end
             if (rec[c] != plain[c]) changed++;
           end else begin
             check(rec[c] == plain[c], $sformatf(
@@ -1215,6 +1271,165 @@ module tb_ref;
     end
   endtask
 
+  // Every noiseless DCI of the vector sets to an RNTI of its job decodes to its payload with metric
+  // 0 at both list sizes, and the node decoders decide exactly as the bit-by-bit decode does.
+  task automatic test_node_agreement(string dir);
+    string names[7] = '{
+        "smoke",
+        "ratematch",
+        "overlap",
+        "equal_ke",
+        "cache_review",
+        "jobs2",
+        "cached_bus_error"
+    };
+    int decoded = 0;
+    ref_cover_clear();
+    foreach (names[f]) begin
+      vec_job_t jobs[$];
+      string path = {dir, names[f], ".vec"};
+      if (!read_vectors(path, jobs)) begin
+        check(1'b0, $sformatf("cannot read %s", path));
+        continue;
+      end
+      foreach (jobs[j]) begin
+        logic [5:0] llr[$];
+        if (jobs[j].sigma != 0.0) continue;
+        plant(jobs[j], llr);
+        foreach (jobs[j].tx[t]) begin
+          tx_t tx = jobs[j].tx[t];
+          cand_word_t cand = make_cand(tx.first, tx.level, tx.a);
+          int rnti_idx = rnti_index(jobs[j].job, tx.rnti);
+          logic [A_MAX-1:0] payload;
+          logic signed [7:0] d[NMAX];
+          code_t code;
+          if (rnti_idx < 0 || !ref_cand_valid(cand)) continue;
+          payload = tx.payload & ((96'd1 << tx.a) - 96'd1);
+          code = cand_input(cand, llr, d);
+          for (int list8 = 0; list8 < 2; list8++) begin
+            pass_result_t pass;
+            pass_result_t plain;
+            string name;
+            name = $sformatf(
+                "%s job %0d tx on CCE %0d level %0d A %0d, list8 %0d",
+                names[f],
+                j,
+                tx.first,
+                tx.level,
+                tx.a,
+                list8
+            );
+            pass = ref_decode_pass(code, d, list8[0], jobs[j].job.rnti_count, jobs[j].job.rnti);
+            plain = ref_decode_pass(code, d, list8[0], jobs[j].job.rnti_count, jobs[j].job.rnti,
+                                    LINE_DEFAULT, 1'b0);
+            decoded++;
+            check(
+                pass.found && pass.payload == payload && int'(pass.rnti_idx) == rnti_idx &&
+                    pass.metric == '0 && pass.in_line && int'(pass.depth) == int'(code.k),
+                {name, ": ", pass_str(pass)});
+            check(pass == plain, {
+                  name, ": nodes gave ", pass_str(pass), ", bit by bit ", pass_str(plain)});
+          end
+        end
+      end
+    end
+    $display("node agreement: %0d noiseless passes", decoded);
+    $display("%s", ref_cover_text(1'b0));
+    $display("%s", ref_cover_text(1'b1));
+    check(decoded > 0, "node agreement: no noiseless DCI in the vector sets");
+    for (int list8 = 0; list8 < 2; list8++) begin
+      check(
+          ref_cover[list8][COV_RATE0] > 0 && ref_cover[list8][COV_RATE1] > 0 &&
+              ref_cover[list8][COV_REP] > 0 && ref_cover[list8][COV_SPC] > 0,
+          $sformatf("node agreement: a node class not decoded at list8 %0d", list8));
+    end
+  endtask
+
+  // Adaptive list on single-candidate jobs of the noise job: a rerun at list size 8 after a list-2
+  // pass that did not find the DCI and stayed in line, none after a line abort or a crc abort out
+  // of line, and the statistics of each job counted pass by pass.
+  task automatic test_adaptive();
+    ref_job_t noise;
+    logic [5:0] llr[$];
+    bit cce_error[256];
+    int k_sum;
+    int reruns = 0;
+    int line_final = 0;
+    int out_of_line = 0;
+    noise_job(noise, llr, k_sum);
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+    for (int c = 0; c < CAND_MAX - 4; c++) begin
+      ref_job_t job;
+      record_t rec[$];
+      job_stats_t stats;
+      logic signed [7:0] d[NMAX];
+      code_t code;
+      pass_result_t pass2;
+      pass_result_t pass8;
+      int g = int'(level_index(noise.cand[c].level));
+      string name = $sformatf("adaptive, candidate %0d", c);
+      job = noise;
+      job.cand_count = 1;
+      job.cand[0] = noise.cand[c];
+      code = cand_input(job.cand[0], llr, d);
+
+      // unwritten lines, which never end a pass
+      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, LINE_DEFAULTS[0][g]);
+      pass8 = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, LINE_DEFAULTS[1][g]);
+      ref_decode_job(job, llr, cce_error, rec, 1'b1);
+      stats = ref_last_stats();
+      if (pass2.found) begin
+        check(rec[0].status == ST_FOUND && !rec[0].reran && stats.passes == 1 && stats.reruns == 0,
+              {name, ": found at list size 2"});
+      end else if (!pass2.line_abort && pass2.in_line) begin
+        reruns++;
+        check(
+            rec[0].reran && rec[0].metric == pass8.metric &&
+                rec[0].aborted == (pass8.crc_abort | pass8.line_abort) &&
+                (rec[0].status == ST_FOUND) == pass8.found && stats.passes == 2 &&
+                stats.reruns == 1 &&
+                stats.aborts == 32'(int'(pass2.crc_abort) + int'(pass8.crc_abort | pass8.line_abort)) &&
+                stats.depth == (pass2.crc_abort ? 32'(pass2.depth) : 0) +
+                ((pass8.crc_abort | pass8.line_abort) ? 32'(pass8.depth) : 0),
+            {name, ": rerun at list size 8"});
+      end
+
+      // a list-2 line at 0 ends the pass at the first positive metric, with no rerun
+      job.line[0][g] = make_line(0, 0);
+      job.line_written[0][g] = 1'b1;
+      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, make_line(0, 0));
+      ref_decode_job(job, llr, cce_error, rec, 1'b1);
+      stats = ref_last_stats();
+      if (pass2.line_abort) begin
+        line_final++;
+        check(
+            rec[0].status == ST_NOT_FOUND && rec[0].aborted && !rec[0].reran &&
+                rec[0].metric == pass2.metric && stats.passes == 1 && stats.reruns == 0 &&
+                stats.aborts == 1 && stats.depth == 32'(pass2.depth),
+            {name, ": line abort at list size 2 is final"});
+      end
+
+      // a list-2 line just below the metric of a crc abort, crossed in the aborting node
+      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, LINE_DEFAULTS[0][g]);
+      if (pass2.crc_abort && pass2.metric != '0) begin
+        job.line[0][g] = make_line(int'(pass2.metric) - 1, 0);
+        pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, job.line[0][g]);
+        ref_decode_job(job, llr, cce_error, rec, 1'b1);
+        stats = ref_last_stats();
+        if (pass2.crc_abort) begin
+          out_of_line++;
+          check(
+              !pass2.in_line && rec[0].status == ST_NOT_FOUND && rec[0].aborted &&
+                !rec[0].reran && stats.passes == 1 && stats.reruns == 0,
+              {name, ": crc abort out of line at list size 2 is final"});
+        end
+      end
+    end
+    $display("adaptive: %0d reruns, %0d final line aborts, %0d final crc aborts out of line",
+             reruns, line_final, out_of_line);
+    check(reruns > 0 && line_final > 0 && out_of_line > 0, "adaptive: a case was not reached");
+  endtask
+
   // folder of a path with its slash, empty for a bare name
   function automatic string folder(string path);
     for (int i = path.len() - 1; i >= 0; i--) if (path[i] == "/") return path.substr(0, i);
@@ -1240,15 +1455,18 @@ module tb_ref;
       test_recover();
       test_tables();
       test_duplicates();
+      test_node_agreement(folder(path));
+      test_adaptive();
       test_vectors(path, same_lines(LINE_DEFAULT), found, outside);
       check(found > 0, "no noiseless tx had a candidate");
-      test_noise(1'b0, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
+      test_noise(1'b0, same_lines(LINE_DEFAULT), 1'b0, depth, line_aborts, k_sum);
+      test_noise(1'b0, same_lines(LINE_DEFAULT), 1'b1, depth, line_aborts, k_sum);
     end else if (test == "ref_crc_fail") begin
       test_vectors(fail_path, same_lines(LINE_DEFAULT), found, outside);
       check(outside > 0, $sformatf("%s: no noiseless tx to an RNTI outside the job", fail_path));
       test_vectors(fail_path, CHOSEN_LINES, found, outside);
     end else if (test == "ref_noise") begin
-      test_noise(1'b1, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
+      test_noise(1'b1, same_lines(LINE_DEFAULT), 1'b0, depth, line_aborts, k_sum);
     end else if (test == "ref_line") begin
       int line_depth;
       test_line_leaf();
@@ -1261,8 +1479,8 @@ module tb_ref;
       check(found > 0, "no noiseless tx had a candidate");
 
       // the chosen lines must bring the noise depth under 40% of the information bits
-      test_noise(1'b1, same_lines(LINE_DEFAULT), depth, line_aborts, k_sum);
-      test_noise(1'b1, CHOSEN_LINES, line_depth, line_aborts, k_sum);
+      test_noise(1'b1, same_lines(LINE_DEFAULT), 1'b0, depth, line_aborts, k_sum);
+      test_noise(1'b1, CHOSEN_LINES, 1'b0, line_depth, line_aborts, k_sum);
       check(line_aborts > 0 && line_depth < depth && 10 * line_depth < 4 * k_sum, $sformatf(
             "chosen lines: noise depth %0d of %0d, %0d without a line", line_depth, k_sum, depth));
     end else begin

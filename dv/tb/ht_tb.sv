@@ -186,6 +186,7 @@ module ht_tb
     env = new(tbif);
     env.test_name = test_name;
     env.cache_en = CACHE_EN;
+    env.adaptive_en = ADAPTIVE_EN;
     if (!$value$plusargs("VEC=%s", env.vec_path)) env.vec_path = "";
     env.seed = seed;
     env.rng  = seed * 32'h9E37_79B9 + 1;

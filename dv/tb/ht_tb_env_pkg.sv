@@ -185,6 +185,7 @@ package ht_tb_env_pkg;
     mem_store_c mem;
     bit dump;
     bit cache_en;
+    bit adaptive_en;
 
     // test settings
     string test_name;
@@ -459,9 +460,12 @@ package ht_tb_env_pkg;
       foreach (rj.rnti[r]) rj.rnti[r] = job.rnti[r];
       foreach (rj.cand[i]) rj.cand[i] = (i < job.count()) ? job.cand[i] : '0;
       for (int s = 0; s < 2; s++) begin
-        for (int g = 0; g < LEVELS; g++) rj.line[s][g] = line_t'(job.line[LEVELS*s+g]);
+        for (int g = 0; g < LEVELS; g++) begin
+          rj.line[s][g] = line_t'(job.line[LEVELS*s+g]);
+          rj.line_written[s][g] = job.line_given[LEVELS*s+g];
+        end
       end
-      ht_ref_pkg::ref_decode_job(rj, job.llr, job.cce_error, rec);
+      ht_ref_pkg::ref_decode_job(rj, job.llr, job.cce_error, rec, adaptive_en);
       if (rec.size() != job.count()) begin
         tb_error($sformatf(
                  "reference model gave %0d records for %0d candidates", rec.size(), job.count()));
@@ -515,8 +519,10 @@ package ht_tb_env_pkg;
       int order[$];
       order = '{JW_LLR_LO, JW_LLR_HI, JW_SIZE, JW_RNTI01};
       if (with_rnti23) order.push_back(JW_RNTI23);
-      for (int l = 0; l < LINES; l++)
-        if (with_lines || job.line_given[l]) order.push_back(JW_LINE + l);
+      for (int l = 0; l < LINES; l++) begin
+        if (with_lines) job.line_given[l] = 1'b1;
+        if (job.line_given[l]) order.push_back(JW_LINE + l);
+      end
       for (int i = 0; i < job.count(); i++) order.push_back(JW_CAND + i);
       for (int i = order.size() - 1; i > 0; i--) begin
         int j;
@@ -931,6 +937,7 @@ package ht_tb_env_pkg;
       sent_noisy = 1'b0;
       irq_error_seen = 0;
       cache_en = 1'b0;
+      adaptive_en = 1'b0;
       last_done_cycle = -1;
       env_clear();
     endfunction
