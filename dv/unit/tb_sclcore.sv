@@ -93,6 +93,7 @@ module tb_sclcore;
   logic signed [LLR_W-1:0] bank_llr[2][NMAX];
   bit tab_frozen[2][NMAX];
   node_class_e tab_class[2][2*NMAX];
+  // the bit-by-bit walk is kept in use: with nodes off every node reads as general
   bit nodes_on;
   int tab_role[2][K_MAX];
   int tab_a[2];
@@ -108,6 +109,7 @@ module tb_sclcore;
   int stop_fork_wait;
   int stop_in_final;
   int stop_end_wait;
+  int stop_node;
   pass_result_t last_expect;
 
   // node classes met in a pass, and outcomes seen with each class at each list size
@@ -122,7 +124,6 @@ module tb_sclcore;
   longint cycle;
   int max_cycles[2][NMAX_LOG+1];
   bit verbose;
-  bit compare_in_line;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -399,6 +400,7 @@ module tb_sclcore;
       if (u_dut.fork_wait_r || (u_dut.upd_valid_r && u_dut.upd_fork_r)) stop_fork_wait++;
       if (u_dut.state_r == u_dut.S_FINAL) stop_in_final++;
       if (u_dut.end_cnt_r != '0) stop_end_wait++;
+      if (u_dut.node_busy_r) stop_node++;
     end
   end
 
@@ -416,7 +418,7 @@ module tb_sclcore;
 
     ref_tables(code, frozen, role, cls);
     load_bank(code, d, bank);
-    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line);
+    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line, nodes_on);
 
     @(negedge clk);
     pass_cfg = '0;
@@ -444,9 +446,6 @@ module tb_sclcore;
       $display("ERROR %s: no result after %0d cycles", tag, PASS_TIMEOUT);
       errors++;
       return;
-    end
-    if (!compare_in_line) begin
-      expect_result.in_line = result.in_line;
     end
     if (result !== expect_result) begin
       $display("ERROR %s: line %h", tag, line);
@@ -484,7 +483,7 @@ module tb_sclcore;
       if (j >= int'(code.a) && j < int'(code.a) + 8) parity_aborts++;
       else rnti_aborts++;
     end
-    if (cycles > max_cycles[list8][code.n_log]) max_cycles[list8][code.n_log] = cycles;
+    if (nodes_on && cycles > max_cycles[list8][code.n_log]) max_cycles[list8][code.n_log] = cycles;
     if (cycles > CYCLES_MAX) begin
       $display("ERROR %s: %0d cycles, above %0d", tag, cycles, CYCLES_MAX);
       errors++;
@@ -577,8 +576,7 @@ module tb_sclcore;
     if (!$value$plusargs("SEED=%d", seed)) seed = SEED;
     void'($urandom(seed));
     verbose = $test$plusargs("VERBOSE");
-    nodes_on = !$test$plusargs("NO_NODES");
-    compare_in_line = !$test$plusargs("NO_IN_LINE");
+    nodes_on = 1'b1;
 
     passes = 0;
     found_count = 0;
@@ -645,10 +643,17 @@ module tb_sclcore;
       tx = int'($urandom_range(0, rnti_count - 1));
       payload = {$urandom, $urandom, $urandom};
       make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
+      nodes_on = idx % 2 == 0;
       run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
-               "random L%0d a%0d level%0d %s", list8 ? 8 : 2, a, level, kind_e.name()),
-               line_t'(LINE_DEFAULT), kind_e);
+               "random %s L%0d a%0d level%0d %s",
+               nodes_on ? "nodes" : "leaves",
+               list8 ? 8 : 2,
+               a,
+               level,
+               kind_e.name()
+               ), line_t'(LINE_DEFAULT), kind_e);
     end
+    nodes_on = 1'b1;
 
     // reset in the middle of a pass, then a clean pass
     begin
@@ -713,6 +718,7 @@ module tb_sclcore;
           name = $sformatf("a%0d level%0d", a, level);
         end
         shape = idx % 7;
+        nodes_on = idx % 4 != 3;
         kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
         list8 = bit'($urandom_range(0, 1));
         rnti_count = int'($urandom_range(1, 4));
@@ -720,7 +726,7 @@ module tb_sclcore;
         tx = int'($urandom_range(0, rnti_count - 1));
         payload = {$urandom, $urandom, $urandom};
         make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
-        plain = ref_decode_pass(code, d, list8, rnti_count, rnti);
+        plain = ref_decode_pass(code, d, list8, rnti_count, rnti, line_t'(LINE_DEFAULT), nodes_on);
         line  = pick_line(shape, plain, code);
         run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
                  "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line, kind_e);
@@ -732,13 +738,18 @@ module tb_sclcore;
       $display(
           "line passes %0d: ended on the line %0d (at full depth %0d), crc aborts %0d, found %0d",
           line_runs, line_hits, line_full_depth, line_crc, line_found);
+      nodes_on = 1'b1;
       $display(
           "line stops with a fork in flight %0d, in the final selection %0d, before the end %0d",
           stop_fork_wait, stop_in_final, stop_end_wait);
-      // a stop during the final selection needs a crossing at the last leaf, which
-      // cannot happen now that failed paths stay: the best path always offers a child
-      // without penalty at the last fork, so the smallest metric does not grow there
-      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0) begin
+      $display("line stops while a node is decided %0d", stop_node);
+      // A stop during the final selection needs a crossing at the last leaf, which cannot happen
+      // now that failed paths stay: the best path always offers a child without penalty at the
+      // last fork, so the smallest metric does not grow there. A fork is in flight at a stop only
+      // in the passes that walk leaf by leaf, because a frozen leaf next to an information leaf
+      // always forms a repetition node.
+      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0
+          || stop_node == 0) begin
         $display("ERROR line coverage: a pass outcome or a stop case was never reached");
         errors++;
       end
@@ -747,7 +758,7 @@ module tb_sclcore;
     $display("passes %0d, found %0d, aborts %0d (parity bit %0d, rnti bit %0d)", passes,
              found_count, abort_count, parity_aborts, rnti_aborts);
     for (int n = 5; n <= NMAX_LOG; n++) begin
-      $display("N=%0d: longest pass %0d cycles at L=8, %0d cycles at L=2", 1 << n,
+      $display("N=%0d: longest pass with nodes %0d cycles at L=8, %0d cycles at L=2", 1 << n,
                max_cycles[1][n], max_cycles[0][n]);
     end
     // every node class at both list sizes with equal metrics, a find, a crc abort and a line abort
@@ -759,8 +770,7 @@ module tb_sclcore;
             "L%0d %s: equal %0d found %0d crc abort %0d line abort %0d, aborts at the node %0d",
             l8 ? 8 : 2, cls.name(), cov_equal[l8][c], cov_found[l8][c], cov_crc[l8][c],
             cov_line[l8][c], node_aborts[l8][c]);
-        if (nodes_on && !(cov_equal[l8][c] && cov_found[l8][c] && cov_crc[l8][c] && cov_line[l8][c]))
-        begin
+        if (!(cov_equal[l8][c] && cov_found[l8][c] && cov_crc[l8][c] && cov_line[l8][c])) begin
           $display("ERROR node coverage: L%0d %s misses an outcome", l8 ? 8 : 2, cls.name());
           errors++;
         end
