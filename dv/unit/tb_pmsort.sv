@@ -80,6 +80,8 @@ module tb_pmsort;
   int node_forks = 0;
   int batches = 0;
   int batch_aborts = 0;
+  int batches_parity = 0;
+  int batches_rnti = 0;
   int margin_inside = 0;
   int margin_outside = 0;
   int margin_equal = 0;
@@ -643,6 +645,18 @@ module tb_pmsort;
         check(crc_abort == aborted, $sformatf("abort flag after a batch, expected %0d", aborted));
         batches++;
         if (aborted) batch_aborts++;
+        for (int j = 0; j < node_bits; j++) begin
+          if (roles[info-node_bits+j] >= a && roles[info-node_bits+j] < a + 8) begin
+            batches_parity++;
+            break;
+          end
+        end
+        for (int j = 0; j < node_bits; j++) begin
+          if (roles[info-node_bits+j] >= a + 8) begin
+            batches_rnti++;
+            break;
+          end
+        end
       end else begin
         int role;
 
@@ -859,8 +873,9 @@ module tb_pmsort;
         passes_past_failed == 0) begin
       check(1'b0, "a fork, a found pass, an aborted pass or a failed path never happened");
     end
-    if (node_forks == 0 || batches == 0 || batch_aborts == 0) begin
-      check(1'b0, "no node fork, no batch or no abort inside a batch");
+    if (node_forks == 0 || batches == 0 || batch_aborts == 0 || batches_parity == 0 ||
+        batches_rnti == 0) begin
+      check(1'b0, "no node fork, no batch, no abort inside a batch or no crc bit in a batch");
     end
     if (margin_inside == 0 || margin_outside == 0 || margin_equal == 0 || passes_rejected == 0) begin
       check(1'b0,
@@ -870,8 +885,9 @@ module tb_pmsort;
              passes_found, passes_aborted, passes_empty);
     $display("%0d failed lanes carried, %0d found passes with a failed path of smaller metric",
              failed_lanes, passes_past_failed);
-    $display("%0d node forks, %0d batches, %0d aborted in a batch", node_forks, batches,
-             batch_aborts);
+    $display(
+        "%0d node forks, %0d batches (%0d with a parity bit, %0d with an rnti bit), %0d aborted",
+        node_forks, batches, batches_parity, batches_rnti, batch_aborts);
     $display(
         "%0d passes rejected by the margin, %0d found at the margin, %0d rejected one above it",
         passes_rejected, margin_inside, margin_outside);

@@ -204,6 +204,7 @@ module tb_sclnode;
       int q[NODE_BITS_MAX];
       int moved;
       pen1[l] = 0;
+      check(!$isunknown(upd_pen0[l]) && !$isunknown(upd_pen1[l]), "penalty unknown");
       if (!m_live[l]) continue;
       rank_positions(m_alpha[l], size, q);
       moved = magnitude(m_alpha[l][q[position]]);
@@ -218,7 +219,6 @@ module tb_sclnode;
       check(upd_pen0[l] == '0, $sformatf("lane %0d keeps with penalty %0d", l, upd_pen0[l]));
       check(upd_pen1[l] == PM_W'(pen1[l]), $sformatf(
             "fork %0d lane %0d penalty %0d, expected %0d", position, l, upd_pen1[l], pen1[l]));
-      check(!$isunknown(upd_pen1[l]), "penalty unknown");
     end
     forks_checked++;
 
