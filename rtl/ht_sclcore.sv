@@ -68,8 +68,6 @@ module ht_sclcore
     input logic [     3:0] i_pe_gate_en
 );
 
-
-
   localparam int END_DELAY = 3;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(3);
 
@@ -160,6 +158,7 @@ module ht_sclcore
   logic bits_valid_r;
   logic [NODE_BITS_W-1:0] bits_count_r;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
+
   // sorter and crc interface
   logic upd_valid_r;
   logic upd_fork_r;
@@ -459,7 +458,8 @@ module ht_sclcore
       if ((upd_valid_r && upd_fork_r) || bits_valid_r) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
-      if (((leaf_valid && leaf_frozen && leaf_last) || (sum_done && node_class == NODE_RATE0 && node_final))
+      if (((leaf_valid && leaf_frozen && leaf_last)
+          || (sum_done && node_class == NODE_RATE0 && node_final))
           && (state_r == S_RUN) && !line_stop)
         end_cnt_r <= 2'(END_DELAY);
       else if (end_cnt_r != '0) end_cnt_r <= end_cnt_r - 2'd1;

@@ -207,7 +207,8 @@ module ht_scllane
     end
 
     always_ff @(posedge gclk) begin
-      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}}) ^ (i_sums_mask[BASE+:SIZE] & beta);
+      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
+          ^ (i_sums_mask[BASE+:SIZE] & beta);
     end
 
     assign o_sums[BASE+:SIZE] = bits;

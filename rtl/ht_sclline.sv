@@ -43,7 +43,7 @@ module ht_sclline
   logic [SLOPE_W-1:0] slope_shift_r;
   logic [LIST-1:0][PM_W-1:0] check_pm;
 
-  // bound 256 o + i s in two parts, the carry of the lower part reaches the upper part a cycle later
+  // bound 256 o + i s in two parts, the lower carry reaching the upper part a cycle later
   logic [LO_W-1:0] lo_r;
   logic carry_r;
   logic [SLOPE_W-LO_W-1:0] hi_add_r;

@@ -50,8 +50,7 @@ module ht_sclpath
     output logic [LIST-1:0][   NODE_SUM_W-1:0]            o_sum_neg,
     output logic [LIST-1:0][   NODE_SUM_W-1:0]            o_sum_pos,
 
-    // decisions: copies from the parents, bits of a leaf or repetition node, a rate-0 node, and
-    // the code and information bits of a rate-1 or spc node
+    // fork copies and decisions
     input logic                               i_copy,
     input logic [LIST-1:0][       LIST_W-1:0] i_parent,
     input logic                               i_bit_valid,
@@ -286,7 +285,8 @@ module ht_sclpath
   end
 
   // node read: a rate-0 or repetition node sums its llrs, masked to the node's own entries
-  assign sum_en = p2_valid_r && p2_node_r && (i_node_class == NODE_RATE0 || i_node_class == NODE_REP);
+  assign sum_en = p2_valid_r && p2_node_r
+      && (i_node_class == NODE_RATE0 || i_node_class == NODE_REP);
 
   always_comb begin
     for (int i = 0; i < PE; i++) begin
@@ -340,7 +340,8 @@ module ht_sclpath
     end
     for (int j = 0; j < A_MAX; j++) begin
       a_mask[j] = ROLE_W'(j) < ROLE_W'(i_a);
-      pay_onehot[j] = a_mask[j] && ((i_bit_valid && dec_role == ROLE_W'(j)) || (i_node_done && |node_pay_sel[j]));
+      pay_onehot[j] = a_mask[j]
+          && ((i_bit_valid && dec_role == ROLE_W'(j)) || (i_node_done && |node_pay_sel[j]));
     end
   end
 

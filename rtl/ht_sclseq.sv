@@ -311,7 +311,8 @@ module ht_sclseq
 
   // a node never starts at the root, and its read step reads the stage just written
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take |-> stage_r < STAGE_W'(i_n_log) && (leaf_r & ((LEAF_W'(1) << stage_r) - LEAF_W'(1))) == '0);
+      take |-> stage_r < STAGE_W'(i_n_log)
+          && (leaf_r & ((LEAF_W'(1) << stage_r) - LEAF_W'(1))) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid && node_read_r |-> op_r == OP_F && !step_wait_r);
 

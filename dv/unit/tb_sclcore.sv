@@ -450,11 +450,11 @@ module tb_sclcore;
     if (result !== expect_result) begin
       $display("ERROR %s: line %h", tag, line);
       $display(
-          "       result found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
+          "  result found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
           result.found, result.crc_abort, result.line_abort, result.in_line, result.rnti_idx,
           result.metric, result.depth, result.payload);
       $display(
-          "       expected found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
+          "  expected found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
           expect_result.found, expect_result.crc_abort, expect_result.line_abort,
           expect_result.in_line, expect_result.rnti_idx, expect_result.metric, expect_result.depth,
           expect_result.payload);
