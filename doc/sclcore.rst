@@ -5,11 +5,44 @@ Decoder core
 of the list at once. It holds eight path lanes, each with 64 f/g processing
 elements, its own copy of the tree's LLR memory, its partial sums and its
 96-bit payload register. A tree sequencer (``ht_sclseq``) issues one step at a
-time to all lanes in lockstep. ``ht_pmsort`` keeps the path metrics and
-selects the survivors of a fork, and ``ht_crcsel`` checks the distributed CRC
-and picks the final path. Leaves are decided one bit at a time. Node decoders
-are not built yet, so ``o_bits_valid`` and ``o_node_idx`` are held at zero and
-the node class input is not read.
+time to all lanes in lockstep, and the datapath (``ht_sclpath``) holds the
+pointer table, the read and compute stages and the lanes (``ht_scllane``).
+Leaves are decided one bit at a time, and the first node on the way down that
+qualifies is decoded whole. ``ht_pmsort`` keeps the path metrics and selects
+the survivors of a fork, ``ht_crcsel`` checks the distributed CRC and picks the
+final path, ``ht_sclnode`` decides rate-1 and SPC nodes, and ``ht_sclline``
+checks the metric line.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Use
+   * - pass
+     - ``i_pass_valid``, ``o_pass_ready``, ``i_pass_cfg``
+     - one pass a handshake, taken only while idle
+   * - result
+     - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - held until taken, fields below
+   * - channel bank
+     - ``o_ch_rd_en``, ``o_ch_rd_bank``, ``o_ch_rd_row``, ``i_ch_rd_data``
+     - two rows of 64 LLRs, data one cycle after the request
+   * - code tables
+     - ``o_tab_bank``, ``o_frz_row``, ``i_frz_bits``, ``o_role_idx``,
+       ``i_roles``, ``o_node_idx``, ``i_node_class``, ``i_crc_init``
+     - data one cycle after the address, node index in heap order with the
+       root at 1
+   * - sorter
+     - ``o_sort_start``, ``o_sort_list8``, ``o_upd_*``, ``i_pm``
+     - one update or fork a cycle, at most one fork outstanding
+   * - CRC unit
+     - ``o_crc_*``, ``o_bits_*``, ``o_end``, ``i_upd_*``, ``i_live``,
+       ``i_abort``, ``i_depth``, ``i_final_*``
+     - answers to forks and bit batches, final selection
+   * - clock enables
+     - ``i_lane_gate_en``, ``i_pe_gate_en``
+     - lane and PE group enables from ``ht_search``
 
 Tree steps
 ----------
@@ -34,7 +67,7 @@ Every step passes through three pipeline stages.
    * - Stage
      - Work
    * - issue
-     - pointer-table lookup, channel read request
+     - pointer-table lookup, channel read request, node class request
    * - read
      - row select in every copy, copy select per lane, channel conversion,
        operand registers
@@ -94,6 +127,90 @@ answer copies each lane's state from ``i_upd_parent`` and records
    * - next step computed after a frozen leaf
      - C + 1
 
+Nodes decoded whole
+-------------------
+
+The issue stage presents on ``o_node_idx`` the node that the current step
+writes. Its class returns while that step is in the read stage, which is the
+gap cycle before the next step down. When the node qualifies (rate-0 at any
+size, repetition up to 64 leaves, rate-1 and SPC up to 16), the sequencer takes
+it. It issues one more step at the node's stage, the node read, which is an f
+step whose operand registers are kept and whose results are not written. The
+node's first half arrives on operand ``a`` and its second half on operand
+``b``, so a node of up to 128 LLRs is read in one cycle and a rate-0 node of
+256 in two. The sequencer then sets up the g step of the leaf after the node
+and holds it until the node is decided. A node that ends the tree ends the walk.
+
+Taking a node moves the table windows past it. The information count rises by
+the node's information bits, and the role window shifts when it crosses a
+window boundary, so the node's roles can span two windows. They are copied at
+the take (``o_bits_roles``). A node that ends a frozen row, or is wider than one,
+reloads both frozen rows behind it, which takes three cycles and is over before
+the next leaf. A plain shift of the rows is not used there, because a frozen
+leaf that ended the row before the node may have shifted them two cycles
+earlier, with the next row still being fetched.
+
+.. list-table:: Node classes
+   :header-rows: 1
+
+   * - Class
+     - Work after the node read
+     - Step released
+   * - rate-0
+     - sum of ``|alpha|`` over the negative LLRs in every lane, one non-fork
+       update
+     - with the update
+   * - repetition
+     - both sums, one fork with ``o_upd_info`` set and the role of the node's
+       information leaf, code bits all equal to ``i_upd_bit``
+     - with the answer
+   * - rate-1, SPC
+     - LLRs to ``ht_sclnode``, its updates passed on with ``o_upd_info`` low,
+       answers passed back, then one bit batch on ``o_bits_*``
+     - with the answer to the batch
+
+The node sums are built in every lane (``ht_sclsum``) from the operand
+registers. The first cycle adds groups of 16 magnitudes, masked to the node's
+own entries, and the second adds the eight group sums. The core then adds the
+chunk into the penalty register, which is also the update register.
+
+A rate-1 or SPC node is loaded only when no metric-line check is in flight.
+Because a check can still stop the pass, the load waits for it, so that
+``ht_sclnode`` never runs a node that the pass abandons. A fork inside such a
+node copies pointer rows, partial sums and payloads from the parents like a
+leaf fork, but it records no decision, is not checked against the line and
+ignores ``i_abort``. When ``ht_sclnode`` signals ``o_done``, the node's code
+bits are written into the partial sums and its information bits into the
+payload registers, and the batch of ``o_info_count`` bits leaves on the next
+cycle. The answer to the batch ends the node. Its ``i_abort`` and ``i_depth``
+are handled as for a leaf fork.
+
+.. list-table:: Node timing, from the gap cycle G in which the node is taken
+   :header-rows: 1
+
+   * - Event
+     - rate-0
+     - repetition
+     - rate-1, SPC
+   * - node read issued
+     - G + 1
+     - G + 1
+     - G + 1
+   * - operands ready, sums start or node load
+     - G + 3
+     - G + 3
+     - G + 3 or later
+   * - ``o_upd_valid``
+     - G + 6
+     - G + 6
+     - one cycle after each ``ht_sclnode`` update
+   * - step after the node issued
+     - G + 6
+     - G + 10
+     - answer to the batch
+
+A rate-0 node of 256 LLRs takes one cycle more.
+
 Lazy copy
 ---------
 
@@ -102,15 +219,28 @@ that holds that lane's LLRs. When a lane takes a fork child it takes the
 parent's pointer row. A step always writes a lane's own copy and sets that
 lane's pointer for the written stage to itself. Because all lanes write the
 same stage in the same step, and a step never reads the stage it writes, no
-copy is overwritten while another lane still points at it.
+copy is overwritten while another lane still points at it. A node read writes
+nothing and leaves the pointers alone.
 
-Partial sums and the payload register are copied whole at a fork. Partial sums
-of stage ``s`` are kept for the left child that the next g at stage ``s + 1``
-needs. Deciding bit ``u`` at leaf ``i`` clears stage ``s`` when the low ``s``
-bits of ``i`` are zero and then adds ``u`` into every bit ``j`` with
-``j & i = j``, for every stage whose bit ``s`` of ``i`` is zero. A payload bit
-is written at its payload index (role below A), so the register holds the
-payload in order.
+Partial sums
+------------
+
+Partial sums of stage ``s`` are kept for the left child that the next g at
+stage ``s + 1`` needs. A decision covers a leaf or a node of ``2^t`` leaves from
+leaf ``f`` to leaf ``e = f + 2^t - 1``, with code bits ``beta``. It touches
+every stage ``s`` whose bit ``s`` of ``e`` is zero, which are the stages from
+``t`` up in which the node is part of a left child. A touched stage is cleared
+first when the low ``s`` bits of ``f`` are zero, and then takes ``beta`` into
+every bit ``j`` with ``j & e = j``, bit ``j`` taking ``beta[j mod 2^t]``. A leaf
+is the case ``t = 0``. Code bits of a repetition node are all equal, so a
+16-bit pattern covers every node size. Stages that a decision does not touch
+are never read again before they are rewritten, so a fork copies only the
+touched stages.
+
+The payload register is copied whole at a fork. A leaf or repetition node
+writes its bit at its payload index (role below A), and a rate-1 or SPC node
+writes each information bit at the payload index of its role, so the register
+holds the payload in order.
 
 Pass
 ----
@@ -128,14 +258,17 @@ Pass
      - ``o_sort_start`` and ``o_crc_start`` pulse
    * - H + 4
      - first step issued
-   * - after the last leaf
-     - ``o_end`` pulse, one cycle after the fork answer or three cycles after
-       the update of a frozen last leaf
+   * - after the last leaf or node
+     - ``o_end`` pulse, one cycle after the last answer or three cycles after
+       the update of a frozen last leaf or rate-0 last node
    * - ``i_final_valid``
      - result registered, ``o_result_valid`` until ``i_result_ready``
 
 Frozen flags and roles are read sixteen at a time and the next window is
 fetched as soon as the current one is taken, so table reads never stall a step.
+
+A CRC abort stops the walk at once, and the result is registered three cycles
+later, when the line check of the same leaf or node has given ``in_line``.
 
 .. list-table::
    :header-rows: 1
@@ -156,18 +289,22 @@ fetched as soon as the current one is taken, so table reads never stall a step.
      - 0
      - 0
      - 1
+   * - in_line
+     - 1
+     - line check of the aborting leaf or node passed
+     - 0
    * - rnti_idx
      - ``i_final_rnti_idx`` when found, else 0
      - 0
      - 0
    * - metric
      - ``i_final_metric``
-     - ``i_pm[0]`` after the fork
-     - ``M`` of the first leaf that crosses
+     - ``i_pm[0]`` after the answer
+     - ``M`` of the first leaf or node that crosses
    * - depth
-     - ``i_depth`` of the last fork
+     - ``i_depth`` of the last answer
      - ``i_depth``
-     - information bits decided up to that leaf
+     - information bits decided up to that leaf or node
    * - payload
      - payload register of ``i_final_lane``, zero from bit A up, zero when not
        found
@@ -177,15 +314,17 @@ fetched as soon as the current one is taken, so table reads never stall a step.
 Metric line
 -----------
 
-Every leaf is checked against the line of ``i_pass_cfg.line`` once its metric
-update shows on ``i_pm``. For a frozen leaf this is the cycle after the update
-is issued. For an information leaf it is the cycle of the fork answer, in which
-``i_live`` holds every path of the new list, failed ones included, as the line
-compares the smallest metric of all paths. A fork answer with ``i_abort`` is not
-checked, because the CRC abort takes precedence.
+``ht_sclline`` checks the line of ``i_pass_cfg.line`` at the end of every leaf
+and every node decoded whole, once its metric update shows on ``i_pm``. For a
+frozen leaf or a rate-0 node this is the cycle after the update is issued. For
+an information leaf, a repetition node and the bit batch of a rate-1 or SPC
+node it is the cycle of the answer, in which ``i_live`` holds every path of the
+new list, failed ones included, as the line compares the smallest metric of all
+paths. A check at a CRC abort only sets ``in_line``, because the abort takes
+precedence.
 
 The check is pipelined over four cycles, starting at the cycle V in which the
-leaf's metrics show.
+metrics show.
 
 .. list-table::
    :header-rows: 1
@@ -193,24 +332,26 @@ leaf's metrics show.
    * - Cycle
      - Work
    * - V
-     - dead lanes read as 65535, four pairwise minima, slope added to the
-       lower part of the bound
+     - dead lanes read as 65535, four pairwise minima, shifted slope added to
+       the lower part of the bound
    * - V + 1
-     - two minima, carry added to the upper part of the bound
+     - two minima, upper slope bits and carry added to the upper part
    * - V + 2
      - smallest metric ``M``, both remaining minima compared with the bound
    * - V + 3
-     - first crossing of the pass stops the walk
+     - first crossing of the pass stops the walk, ``in_line`` of the check
+       available
 
 The bound ``256 o + i s`` needs 26 bits. It is kept as a 16-bit lower part and
-a 10-bit upper part, loaded with ``256 o`` at the pass handshake and advanced by
-the slope at every check, and the carry of the lower part reaches the upper
+a 10-bit upper part, loaded with ``256 o`` at the pass handshake. A node of
+``2^t`` leaves raises it by ``s << t``, which the unit registers one cycle ahead
+from the size that the core presents (``i_size_log``), so the add stays a single
+16-bit add. The carry of the lower part and the upper slope bits reach the upper
 part one cycle later. Because ``256 M`` exceeds the bound exactly when ``M``
 exceeds the bound without its low eight bits, the compare is 16 bits wide and
 counts as crossed only while bits 25 and 24 of the bound are zero. Each check
-carries the depth of its leaf (``i_depth`` at a fork, else the depth of the last
-fork) and its ``M``, so the result names the first leaf that crosses even when
-later frozen leaves have been updated meanwhile.
+carries the depth of its leaf or node, so the result names the first one that
+crosses even when later frozen leaves have been updated meanwhile.
 
 At the first crossing the sequencer is stopped. Steps already in the read and
 compute stages finish without issuing an update, and ``o_end`` is not sent.
@@ -220,45 +361,73 @@ and in the cycle of the answer when a fork is in flight. The answer of that
 fork is not applied. When ``o_end`` has already been sent, the core waits for
 ``i_final_valid`` and reports the line abort in place of the final selection.
 
-Without anything in flight, ``o_result_valid`` rises four cycles after V. A
-fork answer arrives at least four cycles after the check of the leaf before it
-started, so that check has finished and a CRC abort never hides the crossing
-of an earlier leaf. A line that is never crossed, such as 0xFFFF0000, changes
+Without anything in flight, ``o_result_valid`` rises four cycles after V. An
+answer arrives at least four cycles after the check of the leaf or node before
+it started, so that check has finished and a CRC abort never hides the crossing
+of an earlier one. A line that is never crossed, such as 0xFFFF0000, changes
 neither a result nor a cycle count.
 
 Clock gating
 ------------
 
-Every row of a lane's LLR memory, every partial-sum stage, the payload register
-and each group of 16 operand registers sit behind their own ``ht_clkgate``. The
-enable of each gate is the lane enable ``i_lane_gate_en`` combined with the
-write of that group, and operand groups also need their ``i_pe_gate_en`` bit. A
-lane that is not live does not compute, because no other lane will read its
-copy before a fork refills it.
+Every row of a lane's LLR memory, every partial-sum stage, the payload register,
+each group of 16 operand registers and the two stages of the node sums sit
+behind their own ``ht_clkgate``, whose ``FLOPS`` parameter gives the number of
+flops behind it. The enable of each gate is the lane enable ``i_lane_gate_en``
+combined with the write of that group, and operand groups also need their
+``i_pe_gate_en`` bit. A lane that is not live does not compute, because no
+other lane will read its copy before a fork refills it.
 
 Cycle counts
 ------------
 
-The counts below run from the pass handshake to ``o_result_valid`` and were
-taken in the unit testbench with the real sorter and CRC units. The walk does
-not depend on the list size, so a pass at L = 2 takes the same time unless it
-aborts earlier.
+The counts below run from the pass handshake to ``o_result_valid`` for passes
+that decode the whole tree. They were printed by the unit testbench, built by
+``make build/unit_sclcore/Vtb`` and run with ``+VERBOSE``, with the real
+sorter, CRC unit and node decoder. A pass that reaches the last leaf takes the
+same time whatever its LLRs, and the list size matters only through the forks
+inside rate-1 and SPC nodes.
 
 .. list-table::
    :header-rows: 1
 
    * - N
      - A
-     - Cycles
+     - Rate matching
+     - Cycles at L = 8
+     - Cycles at L = 2
    * - 512
      - 96
-     - 2,270
+     - repetition
+     - 1,037
+     - 665
    * - 512
      - 60
-     - 2,054
+     - puncturing
+     - 809
+     - 533
+   * - 512
+     - 12
+     - repetition
+     - 408
+     - 312
    * - 256
      - 80
-     - 1,402
+     - shortening
+     - 820
+     - 448
+   * - 256
+     - 40
+     - puncturing
+     - 561
+     - 345
    * - 128
      - 60
-     - 896
+     - shortening
+     - 587
+     - 299
+   * - 128
+     - 20
+     - puncturing
+     - 382
+     - 232
