@@ -1,10 +1,7 @@
 module ht_search_seq
   import ht_pkg::*;
 #(
-    // both settings build the same list-8 search until the adaptive list is added
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit ADAPTIVE_EN = ht_pkg::ADAPTIVE_EN_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -133,8 +130,13 @@ module ht_search_seq
   logic pass_busy_r;
   logic dec_bank_r;
   pass_cfg_t pass_cfg_r;
+  line_t rerun_line_r;
+  logic rerun_r;
   logic pass_hs;
   logic pass_launch;
+  logic rerun_due;
+  logic rerun_take;
+  logic final_take;
   logic slot_decodable;
   logic slot_bus_error;
   logic [LEVEL_IDX_W-1:0] pass_level_idx;
@@ -146,14 +148,14 @@ module ht_search_seq
   logic result_open;
   logic result_take;
   logic result_aborted;
+  logic first_aborted_r;
+  logic [K_W-1:0] first_depth_r;
 
   // clock enables
   logic [LIST-1:0] lane_en_r;
   logic [PE_GROUPS-1:0] pe_en_r;
   logic [1:0] llr_en_r;
   logic [1:0] tab_en_r;
-  logic [1:0] rc_done_seen_r;
-  logic [1:0] build_done_seen_r;
 
   // handshakes
   assign load_hs = o_load_valid && i_load_ready;
@@ -169,9 +171,15 @@ module ht_search_seq
       && s_build_done_r[pass_ptr_r] && s_rc_error_r[pass_ptr_r];
   assign bus_req = slot_bus_error && i_ret_open && s_tag_r[pass_ptr_r] == i_ret_tag;
   assign result_open = pass_busy_r && i_ret_open && s_tag_r[dec_bank_r] == i_ret_tag;
-  assign o_result_ready = result_open && !config_req && !bus_req;
-  assign result_take = i_result_valid && o_result_ready;
   assign result_aborted = i_result.crc_abort || i_result.line_abort;
+
+  // a list-2 pass that ends below its line goes again at list size 8 and writes no result
+  assign rerun_due = ADAPTIVE_EN && !pass_cfg_r.list8 && !i_result.found && !i_result.line_abort
+      && i_result.in_line;
+  assign o_result_ready = pass_busy_r && (rerun_due || (result_open && !config_req && !bus_req));
+  assign result_take = i_result_valid && o_result_ready;
+  assign rerun_take = result_take && rerun_due;
+  assign final_take = result_take && !rerun_due;
 
   // candidate intake; a loaded candidate moves on to a free bank slot
   assign d_leave = d_valid_r && (d_error_r ? config_req : d_loaded_r && !s_valid_r[fill_r]);
@@ -248,6 +256,7 @@ module ht_search_seq
       pass_ptr_r <= 1'b0;
       pass_valid_r <= 1'b0;
       pass_busy_r <= 1'b0;
+      rerun_r <= 1'b0;
       dec_bank_r <= 1'b0;
       done_ready_r <= 1'b0;
     end else begin
@@ -281,17 +290,28 @@ module ht_search_seq
         build_done_ptr_r <= !build_done_ptr_r;
       end
 
+      // a rerun keeps its bank and leaves the pass order alone
       if (pass_launch) begin
         pass_valid_r <= 1'b1;
       end else if (pass_hs) begin
         pass_valid_r <= 1'b0;
         pass_busy_r  <= 1'b1;
-        dec_bank_r   <= pass_ptr_r;
-        pass_ptr_r   <= !pass_ptr_r;
+        if (!rerun_r) begin
+          dec_bank_r <= pass_ptr_r;
+          pass_ptr_r <= !pass_ptr_r;
+        end
+      end
+
+      if (rerun_take) begin
+        pass_valid_r <= 1'b1;
+        pass_busy_r  <= 1'b0;
+        rerun_r      <= 1'b1;
+      end else if (pass_launch) begin
+        rerun_r <= 1'b0;
       end
 
       // a bank is released after the result of its last pass, or after its bus error
-      if (result_take) begin
+      if (final_take) begin
         pass_busy_r <= 1'b0;
         s_valid_r[dec_bank_r] <= 1'b0;
       end
@@ -324,7 +344,7 @@ module ht_search_seq
   assign o_build_bank = build_ptr_r;
   assign o_build_done_ready = done_ready_r;
 
-  // pass set-up, every pass at list size 8 with the list-8 line of its level
+  // pass set-up; the list-8 line is kept for a rerun
   assign pass_tag = s_tag_r[pass_ptr_r];
   assign pass_level_idx = s_level_idx_r[pass_ptr_r];
 
@@ -332,12 +352,27 @@ module ht_search_seq
     if (pass_launch) begin
       pass_cfg_r <= '{
           code: s_code_r[pass_ptr_r],
-          list8: 1'b1,
+          list8: !ADAPTIVE_EN,
           bank: pass_ptr_r,
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
-          line: i_hdr[pass_tag].line[1][pass_level_idx]
+          line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx]
       };
+      rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
+    end else if (rerun_take) begin
+      pass_cfg_r.list8 <= 1'b1;
+      pass_cfg_r.line  <= rerun_line_r;
+    end
+  end
+
+  // first pass of a rerun candidate, counted with its record
+  always_ff @(posedge i_clk) begin
+    if (pass_launch) begin
+      first_aborted_r <= 1'b0;
+      first_depth_r   <= '0;
+    end else if (rerun_take) begin
+      first_aborted_r <= result_aborted;
+      first_depth_r   <= result_aborted ? i_result.depth : '0;
     end
   end
 
@@ -373,40 +408,41 @@ module ht_search_seq
       o_res_rec.metric = i_result.metric;
       o_res_rec.payload = i_result.found ? i_result.payload : '0;
       o_res_rec.aborted = result_aborted;
+      o_res_rec.reran = rerun_r;
       o_res_a = s_code_r[dec_bank_r].a;
       o_res_cce = s_cce_r[dec_bank_r];
       o_res_last_cce = s_last_cce_r[dec_bank_r];
-      o_res_passes = 2'd1;
-      o_res_aborts = {1'b0, result_aborted};
-      o_res_depth = result_aborted ? {1'b0, i_result.depth} : '0;
+      o_res_passes = rerun_r ? 2'd2 : 2'd1;
+      o_res_rerun = rerun_r;
+      o_res_aborts = 2'(first_aborted_r) + 2'(result_aborted);
+      o_res_depth = (K_W + 1)'(first_depth_r) + (result_aborted ? (K_W + 1)'(i_result.depth) : '0);
     end
   end
 
-  assign o_res_valid = config_req || bus_req || result_take;
+  assign o_res_valid = config_req || bus_req || final_take;
 
   // clock enables
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_en_r <= '0;
-      pe_en_r <= '0;
-      llr_en_r <= '0;
-      tab_en_r <= '0;
-      rc_done_seen_r <= '0;
-      build_done_seen_r <= '0;
+      pe_en_r   <= '0;
+      llr_en_r  <= '0;
+      tab_en_r  <= '0;
     end else begin
+      // the core writes no lane once its result is up, so a held result keeps the lanes off
       if (pass_hs) begin
         lane_en_r <= o_pass_cfg.list8 ? LANES_L8 : LANES_L2;
         pe_en_r   <= '1;
-      end else if (result_take) begin
+      end else if (i_result_valid) begin
         lane_en_r <= '0;
         pe_en_r   <= '0;
       end
 
       for (int b = 0; b < 2; b++) begin
-        rc_done_seen_r[b] <= rc_done_hs && rc_done_ptr_r == 1'(b);
-        build_done_seen_r[b] <= build_done_hs && build_done_ptr_r == 1'(b);
-        llr_en_r[b] <= (rc_hs && rc_ptr_r == 1'(b)) || (llr_en_r[b] && !rc_done_seen_r[b]);
-        tab_en_r[b] <= (build_hs && build_ptr_r == 1'(b)) || (tab_en_r[b] && !build_done_seen_r[b]);
+        if (rc_hs && rc_ptr_r == 1'(b)) llr_en_r[b] <= 1'b1;
+        else if (rc_done_hs && rc_done_ptr_r == 1'(b)) llr_en_r[b] <= 1'b0;
+        if (build_hs && build_ptr_r == 1'(b)) tab_en_r[b] <= 1'b1;
+        else if (build_done_hs && build_done_ptr_r == 1'(b)) tab_en_r[b] <= 1'b0;
       end
     end
   end
@@ -494,6 +530,20 @@ module ht_search_seq
       o_build_valid && pass_busy_r |-> o_build_bank != dec_bank_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid |-> !llr_en_r[o_pass_cfg.bank] && !tab_en_r[o_pass_cfg.bank]);
+
+  // at most one rerun a candidate, at list size 8 on the bank of its first pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rerun_take |-> !rerun_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && rerun_r |-> o_pass_cfg.list8 && o_pass_cfg.bank == dec_bank_r
+      && s_valid_r[dec_bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_valid |-> pass_cfg_r.list8 == (!ADAPTIVE_EN || rerun_r));
+
+  // lanes and pe groups clocked only around a pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pass_busy_r |-> lane_en_r == '0 && pe_en_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_en_r != '0 |-> lane_en_r == (pass_cfg_r.list8 ? LANES_L8 : LANES_L2));
 `endif
 
 endmodule
