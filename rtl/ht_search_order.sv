@@ -54,8 +54,8 @@ module ht_search_order
   endfunction
 
   // job tables
-  entry_t entry_r[2][CAND_MAX];
-  job_hdr_t [1:0] hdr_r;
+  entry_t entry[2][CAND_MAX];
+  job_hdr_t [1:0] hdr;
   logic [1:0][CAND_MAX-1:0] pend_r;
   logic [1:0][CAND_MAX-1:0] pend_nxt;
   logic [1:0][COUNT_W-1:0] left_r;
@@ -144,16 +144,48 @@ module ht_search_order
   logic [LEVEL_IDX_W-1:0] out_level_idx_r;
   logic [CCE_W-1:0] out_last_cce_r;
 
-  // candidate words and header
-  always_ff @(posedge i_clk) begin
-    if (i_cand_valid) begin
-      entry_r[fill_r][i_cand_idx] <= '{
+  // candidate words and header, clocked only while their table is filled
+  for (genvar t = 0; t < 2; t++) begin : g_table
+    logic word_en;
+    logic header_en;
+    logic word_clk;
+    logic header_clk;
+    entry_t word_r[CAND_MAX];
+    job_hdr_t header_r;
+
+    assign word_en   = i_cand_valid && fill_r == 1'(t);
+    assign header_en = i_job_start && fill_r == 1'(t);
+
+    ht_clkgate #(
+        .FLOPS(CAND_MAX * $bits(entry_t))
+    ) u_word_gate (
+        .i_clk (i_clk),
+        .i_en  (word_en),
+        .o_gclk(word_clk)
+    );
+
+    ht_clkgate #(
+        .FLOPS($bits(job_hdr_t))
+    ) u_header_gate (
+        .i_clk (i_clk),
+        .i_en  (header_en),
+        .o_gclk(header_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word_r[i_cand_idx] <= '{
           a: i_cand_word.a,
           level: i_cand_word.level,
           first_cce: i_cand_word.first_cce
       };
     end
-    if (i_job_start) hdr_r[fill_r] <= i_job_hdr;
+
+    always_ff @(posedge header_clk) begin
+      header_r <= i_job_hdr;
+    end
+
+    assign entry[t] = word_r;
+    assign hdr[t]   = header_r;
   end
 
   always_comb begin
@@ -218,18 +250,18 @@ module ht_search_order
   end
 
   assign o_job_req = job_req_r;
-  assign o_hdr = hdr_r;
+  assign o_hdr = hdr;
   assign o_tab_busy = busy_r;
 
   always_comb begin
-    for (int t = 0; t < 2; t++) o_tab_count[t] = hdr_r[t].cand_count;
+    for (int t = 0; t < 2; t++) o_tab_count[t] = hdr[t].cand_count;
   end
 
   // lowest occupied window, one cycle behind the pending set
   always_comb begin
     pend_pick = pend_r[pick_r];
     for (int i = 0; i < CAND_MAX; i++) begin
-      window[i] = entry_r[pick_r][i].first_cce[CCE_W-1-:WINDOW_W];
+      window[i] = entry[pick_r][i].first_cce[CCE_W-1-:WINDOW_W];
     end
     for (int w = 0; w < WINDOWS; w++) begin
       for (int i = 0; i < CAND_MAX; i++) begin
@@ -303,7 +335,7 @@ module ht_search_order
       s2_tag_r   <= s1_tag_r;
       s2_first_r <= s1_first_r;
       s2_idx_r   <= s1_idx_r;
-      s2_entry_r <= entry_r[s1_tag_r][s1_idx_r];
+      s2_entry_r <= entry[s1_tag_r][s1_idx_r];
     end
   end
 

@@ -69,6 +69,7 @@ module ht_search_ret
   logic [CCE_W-1:0] last_cce_r[CAND_MAX];
   logic [SIG_W-1:0] sig_r[CAND_MAX];
   logic [SIG_W-1:0] res_sig;
+  logic table_clk;
 
   // key of the record being retired
   logic [RNTI_IDX_W-1:0] key_rnti_r;
@@ -134,14 +135,20 @@ module ht_search_ret
     for (int w = 0; w < A_MAX / SIG_W; w++) res_sig ^= i_res_rec.payload[w*SIG_W+:SIG_W];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_res_valid) begin
-      rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
-      a_r[i_res_rec.cand] <= i_res_a;
-      cce_r[i_res_rec.cand] <= i_res_cce;
-      last_cce_r[i_res_rec.cand] <= i_res_last_cce;
-      sig_r[i_res_rec.cand] <= res_sig;
-    end
+  ht_clkgate #(
+      .FLOPS(CAND_MAX * (RNTI_IDX_W + A_W + 2 * CCE_W + SIG_W))
+  ) u_table_gate (
+      .i_clk (i_clk),
+      .i_en  (i_res_valid),
+      .o_gclk(table_clk)
+  );
+
+  always_ff @(posedge table_clk) begin
+    rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
+    a_r[i_res_rec.cand] <= i_res_a;
+    cce_r[i_res_rec.cand] <= i_res_cce;
+    last_cce_r[i_res_rec.cand] <= i_res_last_cce;
+    sig_r[i_res_rec.cand] <= res_sig;
   end
 
   // earlier found records that overlap and may match
