@@ -318,6 +318,54 @@ task test_target36(output string why);
     $display("target36: %0d cycles, target 22000 missed", measured_cycles);
 endtask
 
+// mean fraction of flops clocked per cycle over the 36-candidate job, from the clock enables
+task test_enable_fraction(output string why);
+  longint start;
+  longint stop;
+  longint cycles;
+  longint ungated;
+  real fraction;
+  bit sampling;
+  bit sampled;
+  sampling = 1'b1;
+  fork
+    while (sampling) begin
+      @(negedge vif.clk);
+      ht_tb_gates_pkg::sample (vif.cycle);
+    end
+  join_none
+  test_target36(why);
+  sampling = 1'b0;
+  if (why != "") return;
+  start = jobs[0].doorbell_cycle;
+  stop = jobs[0].done_cycle;
+  cycles = stop - start;
+  ungated = ht_tb_gates_pkg::SYNTH_FLOPS - ht_tb_gates_pkg::gated_flops;
+  $display(
+      "enable_fraction: %0d clock gates, %0d with no flop count, %0d gated flops, %0d in synthesis",
+      ht_tb_gates_pkg::gates, ht_tb_gates_pkg::gates_unsized, ht_tb_gates_pkg::gated_flops,
+      ht_tb_gates_pkg::SYNTH_FLOPS);
+  sampled = ht_tb_gates_pkg::enabled_at.exists(start) && ht_tb_gates_pkg::enabled_at.exists(stop);
+  if (!sampled || cycles <= 0) begin
+    why = $sformatf("no enable samples for cycles %0d to %0d", start, stop);
+    return;
+  end
+  if (ungated < 0) begin
+    why = $sformatf(
+        "%0d gated flops, more than the %0d of synthesis",
+        ht_tb_gates_pkg::gated_flops,
+        ht_tb_gates_pkg::SYNTH_FLOPS
+    );
+    return;
+  end
+  fraction = real'(ht_tb_gates_pkg::enabled_at[stop] - ht_tb_gates_pkg::enabled_at[start]
+      + cycles * ungated)
+      / (real'(cycles) * real'(ht_tb_gates_pkg::SYNTH_FLOPS));
+  $display("MEASURE enable_fraction %0.2f%% over %0d cycles", 100.0 * fraction, cycles);
+  if (fraction >= 0.25)
+    why = $sformatf("%0.2f%% of flops enabled per cycle, target under 25%%", 100.0 * fraction);
+endtask
+
 // lines at list size 8 for levels 1 to 16, measured with the reference model on the noise and
 // DCI candidates of the smoke and levels vectors
 function logic [31:0] chosen_line(int g);
@@ -407,6 +455,7 @@ task run_decode_test(string name, output bit handled, output string why);
     "ring_wait": test_ring_wait(why);
     "bus_error": test_bus_error(why);
     "target36": test_target36(why);
+    "enable_fraction": test_enable_fraction(why);
     "noise_line": test_noise_line(why);
     default: begin
       if (name.len() > 7 && name.substr(0, 6) == "random_") test_random(why);
