@@ -77,8 +77,8 @@ slots are used alternately, and slot ``b`` owns LLR bank ``b`` and table bank
 so recovery starts follow the load order. The recovery and the build of a slot
 are started independently, each as soon as the other unit is ready. A pass is
 issued when both have completed, the decoder is idle and the slot is next in
-order. Every pass runs at list size 8 with the list-8 line of the candidate's
-level. Only one pass is outstanding.
+order. Only one pass is outstanding. The list size and line of each pass are
+set by the adaptive list below.
 
 .. list-table::
    :header-rows: 1
@@ -93,15 +93,48 @@ level. Only one pass is outstanding.
      - slot filled, earlier slots started
    * - pass (``o_pass_*``, bank ``b``)
      - recovery and build done, no bus error, decoder idle
+   * - rerun (``o_pass_*``, bank ``b``)
+     - result handshake of its list-2 pass with a rerun due
    * - bus-error record
      - recovery and build done, recovery done with ``i_rc_done_error``
    * - released
-     - result handshake of its pass, or bus-error record taken
+     - result handshake of its last pass, or bus-error record taken
 
 The done handshakes of recovery and build are always accepted
 (``o_rc_done_ready`` and ``o_build_done_ready`` are high from the second cycle
 after reset). A slot is released only after the result of its last pass, so a
-bank is never written while it is decoded.
+bank is never written while it is decoded, and a rerun reads the LLRs and
+tables of its first pass.
+
+Adaptive list
+-------------
+
+With ``ADAPTIVE_EN = 1`` the first pass of a candidate runs at list size 2
+(``list8`` = 0) with the list-2 line of its level. Its result is final when it
+is found, when it reports a line abort, or when ``in_line`` is 0. Otherwise the
+candidate is rerun at list size 8 with the list-8 line of its level, on the same
+bank slot. With ``ADAPTIVE_EN = 0`` every candidate has one pass, at list size 8
+with the list-8 line.
+
+The result of a pass that is rerun is taken as soon as it is offered, because it
+writes nothing to the reorder store, and it does not wait for retirement of the
+previous job. The rerun is offered in the next cycle and the core accepts it in
+that cycle. The pass order does not advance, so the other slot keeps its place
+and its recovery and build go on while the rerun is decoded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First pass at list size 2
+     - Outcome
+   * - found
+     - final, found
+   * - line abort
+     - final, not found
+   * - not found at the last leaf or CRC abort, ``in_line`` = 1
+     - rerun at list size 8
+   * - not found at the last leaf or CRC abort, ``in_line`` = 0
+     - final, not found
 
 Results
 -------
@@ -113,9 +146,10 @@ it is, at the decoder or in the pipeline, until the previous job has retired its
 last record, because the duplicate check of a late record still reads the
 earlier slots of its own job.
 
-A pass result gives a record with status found or not found, the RNTI index and
-payload when found, the metric of the result, and the abort flag set when the
-result reports a CRC abort or a line abort. The rerun flag is zero.
+The last pass of a candidate gives a record with status found or not found, the
+RNTI index and payload when found, the metric of the result, and the abort flag
+set when the result reports a CRC abort or a line abort. The rerun flag is set
+when that pass was a rerun.
 
 Reorder store and retirement
 ----------------------------
@@ -152,16 +186,18 @@ job statistics with it and is zero on other records.
    * - ``passes``
      - decoding passes
    * - ``reruns``
-     - passes rerun at list size 8, zero in this release
+     - passes rerun at list size 8 after a list-2 pass
    * - ``aborts``
-     - passes with a CRC abort or a line abort
+     - passes with a CRC abort or a line abort, first passes of a rerun
+       included
    * - ``depth``
      - depth reported by the aborted passes
 
 Clock enables
 -------------
 
-All enables are registered.
+Every enable is registered, so it is high in the cycle before the clock edge
+that it lets through. Each gated group sits behind ``ht_clkgate``.
 
 .. list-table::
    :header-rows: 1
@@ -169,22 +205,49 @@ All enables are registered.
    * - Enable
      - High
    * - ``o_lane_gate_en[l]``
-     - lanes below the list size, from the cycle after the pass handshake
-       through the cycle of the result handshake
+     - lanes below the list size of the pass, from the cycle after the pass
+       handshake until the cycle after the result is offered
    * - ``o_pe_gate_en``
-     - all four groups, in the same cycles as the lanes
+     - all four groups, in the same cycles as lane 0
    * - ``o_llr_bank_gate_en[b]``
-     - from the cycle after the recovery start handshake for bank ``b`` through
-       the cycle after its done handshake
+     - from the cycle after the recovery start handshake for bank ``b``
+       through the cycle of its done handshake
    * - ``o_tab_bank_gate_en[b]``
      - from the cycle after the build start handshake for bank ``b`` through
-       the cycle after its done handshake
+       the cycle of its done handshake
+
+During a list-2 pass lanes 2 to 7 are off, and no lane is clocked while no pass
+runs. The decoder writes no lane once its result is offered, so a result held
+for retirement keeps every lane off. The core also gates the operand registers
+of each PE group by the step size. The LLR and table banks are clocked only
+while they are written. A pass reads both through ports that need no bank clock
+(the channel read register of ``ht_ratercv`` has its own gate).
+
+Inside the unit the candidate words and the header of each job table, and the
+compare table of the reorder store, are clocked only in the cycles that write
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Flops
+     - Enable
+   * - ``u_order.g_table[t].u_word_gate``
+     - 960
+     - candidate word for table ``t``
+   * - ``u_order.g_table[t].u_header_gate``
+     - 434
+     - job start into table ``t``
+   * - ``u_ret.u_table_gate``
+     - 2,352
+     - result written to the store
 
 Build options
 -------------
 
-``ADAPTIVE_EN`` is accepted, but both values build the same search, which
-decodes every candidate once at list size 8.
+``ADAPTIVE_EN`` selects the adaptive list. With ``ADAPTIVE_EN = 0`` no rerun
+is ever due and every pass runs at list size 8.
 
 Assertions
 ----------
@@ -193,6 +256,7 @@ Each module ends with concurrent assertions. They cover stable valid and
 payload on the candidate stream and on the load, recovery, build, pass and
 record handshakes, recovery starts in load order, done and result handshakes
 only for work that was started, no recovery, build or pass on a bank in use, at
-most one result per candidate and only for the job being retired, records in
-job order, window order of the picks, and a job handed over only into a free
-table.
+most one rerun a candidate and only at list size 8 on its own bank, the list
+size of every pass, lane and PE enables only around a pass, at most one result
+per candidate and only for the job being retired, records in job order, window
+order of the picks, and a job handed over only into a free table.
