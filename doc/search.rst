@@ -110,17 +110,16 @@ Adaptive list
 -------------
 
 With ``ADAPTIVE_EN = 1`` the first pass of a candidate runs at list size 2
-(``list8`` = 0) with the list-2 line of its level. Its result is final when it
-is found, when it reports a line abort, or when ``in_line`` is 0. Otherwise the
-candidate is rerun at list size 8 with the list-8 line of its level, on the same
-bank slot. With ``ADAPTIVE_EN = 0`` every candidate has one pass, at list size 8
-with the list-8 line.
+(``list8`` = 0) with the list-2 line of its level. Its result decides whether
+the candidate is rerun at list size 8 with the list-8 line of its level, on the
+same bank slot, as given below. With ``ADAPTIVE_EN = 0`` every candidate has one
+pass, at list size 8 with the list-8 line.
 
-The result of a pass that is rerun is taken as soon as it is offered, because it
-writes nothing to the reorder store, and it does not wait for retirement of the
-previous job. The rerun is offered in the next cycle and the core accepts it in
-that cycle. The pass order does not advance, so the other slot keeps its place
-and its recovery and build go on while the rerun is decoded.
+A result that starts a rerun writes nothing to the reorder store, so it is
+taken as soon as it is offered, even while the previous job still retires. The
+rerun is offered in the next cycle, and ``ht_sclcore`` accepts it in that cycle.
+The pass order does not advance, and the recovery and build of the other slot go
+on while the rerun is decoded.
 
 .. list-table::
    :header-rows: 1
