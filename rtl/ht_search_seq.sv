@@ -134,6 +134,7 @@ module ht_search_seq
   logic rerun_r;
   logic pass_hs;
   logic pass_launch;
+  logic first_launch;
   logic rerun_due;
   logic rerun_take;
   logic final_take;
@@ -238,7 +239,8 @@ module ht_search_seq
   // slot control
   assign slot_decodable = s_valid_r[pass_ptr_r] && s_rc_done_r[pass_ptr_r]
       && s_build_done_r[pass_ptr_r] && !s_rc_error_r[pass_ptr_r];
-  assign pass_launch = !pass_valid_r && !pass_busy_r && slot_decodable;
+  assign first_launch = !pass_valid_r && !pass_busy_r && slot_decodable;
+  assign pass_launch = first_launch || rerun_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,18 +304,12 @@ module ht_search_seq
         end
       end
 
-      if (rerun_take) begin
-        pass_valid_r <= 1'b1;
-        pass_busy_r  <= 1'b0;
-        rerun_r      <= 1'b1;
-      end else if (pass_launch) begin
-        rerun_r <= 1'b0;
-      end
+      if (pass_launch) rerun_r <= rerun_take;
 
       // a bank is released after the result of its last pass, or after its bus error
-      if (final_take) begin
+      if (result_take) begin
         pass_busy_r <= 1'b0;
-        s_valid_r[dec_bank_r] <= 1'b0;
+        if (!rerun_due) s_valid_r[dec_bank_r] <= 1'b0;
       end
       if (bus_req && !config_req) begin
         s_valid_r[pass_ptr_r] <= 1'b0;
@@ -349,7 +345,10 @@ module ht_search_seq
   assign pass_level_idx = s_level_idx_r[pass_ptr_r];
 
   always_ff @(posedge i_clk) begin
-    if (pass_launch) begin
+    if (rerun_take) begin
+      pass_cfg_r.list8 <= 1'b1;
+      pass_cfg_r.line  <= rerun_line_r;
+    end else if (pass_launch) begin
       pass_cfg_r <= '{
           code: s_code_r[pass_ptr_r],
           list8: !ADAPTIVE_EN,
@@ -359,20 +358,14 @@ module ht_search_seq
           line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx]
       };
       rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
-    end else if (rerun_take) begin
-      pass_cfg_r.list8 <= 1'b1;
-      pass_cfg_r.line  <= rerun_line_r;
     end
   end
 
   // first pass of a rerun candidate, counted with its record
   always_ff @(posedge i_clk) begin
     if (pass_launch) begin
-      first_aborted_r <= 1'b0;
-      first_depth_r   <= '0;
-    end else if (rerun_take) begin
-      first_aborted_r <= result_aborted;
-      first_depth_r   <= result_aborted ? i_result.depth : '0;
+      first_aborted_r <= rerun_take && result_aborted;
+      first_depth_r   <= rerun_take && result_aborted ? i_result.depth : '0;
     end
   end
 
