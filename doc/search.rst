@@ -205,7 +205,7 @@ that it lets through. Each gated group sits behind ``ht_clkgate``.
      - High
    * - ``o_lane_gate_en[l]``
      - lanes below the list size of the pass, from the cycle after the pass
-       handshake until the cycle after the result is offered
+       handshake through the first cycle in which its result is offered
    * - ``o_pe_gate_en``
      - all four groups, in the same cycles as lane 0
    * - ``o_llr_bank_gate_en[b]``
