@@ -92,6 +92,7 @@ module ht_search
   logic [K_W:0] res_depth;
   logic ret_open;
   logic ret_tag;
+  logic ret_retired;
 
   ht_search_order u_order (
       .i_clk           (i_clk),
@@ -107,6 +108,8 @@ module ht_search
       .o_tab_count     (tab_count),
       .i_res_done      (res_valid),
       .i_res_tag       (res_tag),
+      .i_retired       (ret_retired),
+      .i_retired_tag   (ret_tag),
       .o_cand_valid    (cand_valid),
       .i_cand_ready    (cand_ready),
       .o_cand_tag      (cand_tag),
@@ -197,6 +200,7 @@ module ht_search
       .i_res_depth   (res_depth),
       .o_open        (ret_open),
       .o_tag         (ret_tag),
+      .o_retired     (ret_retired),
       .o_rec_valid   (o_rec_valid),
       .i_rec_ready   (i_rec_ready),
       .o_rec         (o_rec),
@@ -208,7 +212,7 @@ module ht_search
   logic [1:0] jobs_open_r;
 
   // jobs started and not yet closed by their last record, at most three because a table is
-  // refilled only after every result of its previous job is stored
+  // refilled only after the last record of its previous job has retired
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) jobs_open_r <= '0;
     else

@@ -24,6 +24,10 @@ module ht_search_order
     input logic i_res_done,
     input logic i_res_tag,
 
+    // the last record of the job being retired has left, its table is free
+    input logic i_retired,
+    input logic i_retired_tag,
+
     // candidates in window order
     output logic                o_cand_valid,
     input  logic                i_cand_ready,
@@ -58,8 +62,6 @@ module ht_search_order
   job_hdr_t [1:0] hdr;
   logic [1:0][CAND_MAX-1:0] pend_r;
   logic [1:0][CAND_MAX-1:0] pend_nxt;
-  logic [1:0][COUNT_W-1:0] left_r;
-  logic [1:0][COUNT_W-1:0] left_nxt;
   logic [1:0] busy_r;
   logic [1:0] busy_nxt;
   logic [1:0] picking_r;
@@ -197,7 +199,6 @@ module ht_search_order
   // table state
   always_comb begin
     pend_nxt = pend_r;
-    left_nxt = left_r;
     busy_nxt = busy_r;
     picking_nxt = picking_r;
     fresh_nxt = fresh_r;
@@ -213,14 +214,12 @@ module ht_search_order
       pick_nxt = !pick_r;
     end
 
-    if (i_res_done) begin
-      left_nxt[i_res_tag] = left_r[i_res_tag] - 1'b1;
-      if (left_r[i_res_tag] == COUNT_W'(1)) busy_nxt[i_res_tag] = 1'b0;
-    end
+    // A table stays with its job until the last record retires, because a result of the job that
+    // refills it would otherwise pass the retirement gate of the job still being retired.
+    if (i_retired) busy_nxt[i_retired_tag] = 1'b0;
 
     if (i_job_start) begin
       pend_nxt[fill_r] = count_mask;
-      left_nxt[fill_r] = i_job_hdr.cand_count;
       busy_nxt[fill_r] = 1'b1;
       picking_nxt[fill_r] = 1'b1;
       fresh_nxt[fill_r] = 1'b1;
@@ -230,7 +229,6 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r <= '0;
-      left_r <= '0;
       busy_r <= '0;
       picking_r <= '0;
       fresh_r <= '0;
@@ -239,7 +237,6 @@ module ht_search_order
       job_req_r <= 1'b0;
     end else begin
       pend_r <= pend_nxt;
-      left_r <= left_nxt;
       busy_r <= busy_nxt;
       picking_r <= picking_nxt;
       fresh_r <= fresh_nxt;
@@ -480,8 +477,7 @@ module ht_search_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_req |-> !busy_r[fill_r]);
 
   // results only for a running job
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_done |-> busy_r[i_res_tag] && left_r[i_res_tag] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_done |-> busy_r[i_res_tag]);
 
   // picks never go back to a lower window within a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

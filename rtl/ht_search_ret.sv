@@ -21,6 +21,7 @@ module ht_search_ret
     input  logic    [    K_W:0] i_res_depth,
     output logic                o_open,
     output logic                o_tag,
+    output logic                o_retired,
 
     // records in job order
     output logic       o_rec_valid,
@@ -319,6 +320,7 @@ module ht_search_ret
   end
 
   assign o_open = open_r;
+  assign o_retired = retire && retire_last;
   assign o_tag = tag_r;
   assign o_rec_valid = rec_valid_r;
   assign o_rec = rec_out_r;
