@@ -24,7 +24,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --build-jobs $(JOBS) -CFLAGS -O1
 UNITS := frozen pmsort sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit mutants synth bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit coverage mutants synth bler crosscheck clean
 
 all: lint elab test
 
@@ -104,6 +104,28 @@ sim: vectors $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb)
 	$(PYTHON) dv/run_tests.py --list $(BUILD)/tests.txt --logs $(BUILD)/logs --jobs $(JOBS)
 
 test: pytest sim
+
+# coverage: the default build with line, branch and user coverage runs the test list, then the
+# merged data is held to the line and branch target and the test plan's cover points
+COV := $(BUILD)/cov
+
+$(COV)/sim/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --coverage-line --coverage-user $(PARAMS_default) -Mdir $(@D) \
+	  -f $(RTL_F) $(REF) -f $(TB_F) --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+coverage: vectors $(COV)/sim/Vht_tb
+	@rm -rf $(COV)/data $(COV)/annotated && mkdir -p $(COV)/data
+	@grep -v '^\s*#' dv/tests/testlist.txt | grep -v '^\s*$$' | while read name args; do \
+	  echo "default.$$name $(COV)/sim/Vht_tb +TEST=$$name $$args +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(COV)/data/$$name.dat"; \
+	done > $(COV)/tests.txt
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(COV)/tests.txt --logs $(COV)/logs --jobs $(JOBS) || status=1; \
+	verilator_coverage --write $(COV)/merged.dat $(COV)/data/*.dat || exit 1; \
+	verilator_coverage --annotate $(COV)/annotated $(COV)/merged.dat > /dev/null || exit 1; \
+	$(PYTHON) dv/cov/cov_report.py $(COV)/merged.dat --missed $(COV)/missed.txt || status=1; \
+	exit $$status
 
 # deliberate test bugs, each applied to a copy of rtl/ and run against its catching test
 mutants: vectors

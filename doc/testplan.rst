@@ -345,9 +345,10 @@ a job may be read.
 Cover points
 ------------
 
-The checker holds these ``cover property`` points. They are counted in a
-build with ``--coverage-user``, and the last column names tests that reach
-each one.
+The protocol checker holds the cover points of the ports and records, and
+``ht_tb_cover.sv``, bound to ``ht_top`` beside it, holds those of the decoding
+passes. All are ``cover property`` statements. The last column names tests
+that reach each one.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +394,7 @@ each one.
      - ``bus_error``, ``cached_bus_error``, bus tests
    * - ``c_rec_rerun``
      - a record with the rerun flag
-     - not reached yet
+     - not reached, the adaptive list is not built yet
    * - ``c_rec_abort``
      - a record with the abort flag
      - random tests, ``ring_two48``, ``target36``
@@ -418,8 +419,73 @@ each one.
    * - ``c_first_cycle_access``
      - an AXI4-Lite address taken in the first cycle after reset
      - ``reset_traffic``
+   * - ``c_pass_list2``, ``c_pass_list8``
+     - a pass handshake of ``ht_search`` (``o_pass_*``) at list size 2, at
+       list size 8
+     - list size 8: decode tests. List size 2: not reached, the adaptive
+       list is not built yet
+   * - ``c_node_rate0``, ``c_node_rate1``, ``c_node_rep``, ``c_node_spc``
+     - a node of each class decoded whole
+     - not reached, the node decoders are not built yet
 
 The tests also print what they reached: the number of found and duplicate
 records, the DCIs checked against their payload, the read bursts and the most
 in flight, the jobs held to the bound, and in ``irq_race`` the trials whose
 clear fell in the cycle of the done event.
+
+A node decoded whole is not seen at the ports or in the records. It is taken
+from the class read port of ``ht_frozen`` (``i_node_idx``, ``o_node_class`` one
+cycle later): an internal node of the pass (index 1 to ``N`` - 1) whose class
+is read and whose size is within the limit of its class. Because the tree
+sequencer stops at the first node on the way down that qualifies, such a read
+is the node that is decoded whole.
+
+Coverage run
+------------
+
+``make coverage`` builds the default build (``CACHE_EN`` = 1,
+``ADAPTIVE_EN`` = 1) with ``--coverage-line --coverage-user``, runs every test
+of ``dv/tests/testlist.txt`` on it through ``dv/run_tests.py``, merges the
+data of the tests with ``verilator_coverage`` and writes an annotated copy of
+the sources to ``build/cov/annotated``. ``dv/cov/cov_report.py`` then reads the
+merged file and prints the figures for ``rtl/*.sv``. The base build and the
+unit testbenches are not part of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted from
+     - Target
+   * - lines
+     - every source line named by a Verilator line point (a block of
+       statements and the lines it spans), covered when any instance ran it
+     - 90 %
+   * - branches
+     - every Verilator branch point, that is each arm of an ``if``, ``else
+       if`` and ``else``, each ``case`` item and each arm of a ``?:``, covered
+       when any instance took it
+     - 90 %
+   * - cover points
+     - the ``cover property`` counts, summed over instances
+     - every point of the table above hit
+
+The target fails when either figure is below 90 %, when a cover point of the
+table is missing from the data or not hit, and when a test fails. A point that
+cannot be hit yet is listed in ``dv/tests/known_issues.txt`` as
+``cover.NAME`` with its reason and is reported, not failed. Code that is not
+elaborated in the default build (the generate branches of ``CACHE_EN`` = 0 and
+``ADAPTIVE_EN`` = 0) has no points. The uncovered lines and branches are
+written to ``build/cov/missed.txt``.
+
+Every exclusion is listed in ``dv/cov/exclusions.txt`` with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - code under ```ifndef SYNTHESIS`` in every RTL file
+     - assertions and the registers only they read, which synthesis leaves out
+   * - the ```ifdef SYNTHESIS`` branches of ``ht_clkgate`` and ``ht_ram_sp``
+     - the ICG cell and the fakeram macros, not compiled in simulation
