@@ -150,6 +150,8 @@ module ht_tb
   longint watchdog;
   bit finished;
 
+  `include "ht_tb_extra_tests.svh"
+
   always @(posedge clk) begin
     if (env != null)
       env.monitor(axi_arvalid && axi_arready, axi_araddr, axi_arlen, axi_rvalid && axi_rready,
@@ -175,6 +177,7 @@ module ht_tb
 
   initial begin
     string why;
+    bit extra;
     int unsigned seed;
     finished = 1'b0;
     errors = 0;
@@ -198,7 +201,8 @@ module ht_tb
     @(posedge clk);
 
     why = "";
-    env.run_test(test_name, why);
+    run_extra_test(test_name, extra, why);
+    if (!extra) env.run_test(test_name, why);
     finish_test(why);
   end
 

@@ -1,7 +1,7 @@
 module tb_ccecache;
   import ht_pkg::*;
 
-  localparam int JOBS_MAX = 12;
+  localparam int JOBS_MAX = 13;
   localparam int CCES = 2 ** CCE_W;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam logic [AXI_ADDR_W-1:0] BASE_STEP = 40'h10_0000;
@@ -326,6 +326,7 @@ module tb_ccecache;
 
   task automatic run_all();
     int job;
+    int refetch[3] = '{0, 2, 3};
 
     // aligned candidates of every level in window order, slow memory
     speed = '{
@@ -447,6 +448,20 @@ module tb_ccecache;
     start_job(job, 1'b1);
     random_job(job);
     wait_idle();
+
+    // cces refilled after a whole window took their entries, with no fetch error in the job
+    job = 12;
+    start_job(job, 1'b0);
+    add_cand(job, 0, 4);
+    add_cand(job, 16, 16);
+    add_cand(job, 2, 2);
+    add_cand(job, 0, 1);
+    wait_idle();
+    foreach (refetch[i]) begin
+      if (fetched[job][refetch[i]] < 2)
+        fail($sformatf("job %0d: cce %0d not fetched again", job, refetch[i]));
+    end
+
     check_fetches();
     if (loads_streamed == 0) fail("no load streamed");
   endtask
