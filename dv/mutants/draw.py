@@ -3,7 +3,9 @@
 
 The lines are drawn once with shuf from a fixed random source, half from control
 logic and half from datapath logic, and each gets the first operator of the fixed
-list that applies to it.
+list that applies to it. Only the files given are drawn from, rows already in the
+table are kept as they are and their lines are not drawn again, and new rows take
+the next free numbers with no test and ci set to no.
 """
 import argparse
 import re
@@ -79,20 +81,24 @@ def main():
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    pool = candidates(args.files)
+    # rows already in the table stay as they are, and their lines are not drawn again
+    table = Path(args.table)
+    header = "\t".join(["id", "file", "line", "kind", "operator", "old", "new", "test", "ci", "waiver"])
+    rows = table.read_text().splitlines() if table.exists() else [header]
+    taken = {(f[1], f[5]) for f in (r.split("\t") for r in rows[1:])}
+    numbers = [int(r.split("\t", 1)[0][1:]) for r in rows[1:]]
+
+    pool = [c for c in candidates(args.files) if (c[0], c[2].strip()) not in taken]
     control = [c for c in pool if CONTROL.search(c[2])]
     data = [c for c in pool if not CONTROL.search(c[2])]
     drawn = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2, args.seed)
 
-    table = Path(args.table)
-    rows = table.read_text().splitlines() if table.exists() else [
-        "id\tfile\tline\tkind\toperator\told\tnew\ttest\tci"]
-    start = len(rows)
+    start = max(numbers, default=0) + 1
     for offset, (path, number, line) in enumerate(drawn):
         operator, new = mutate(line)
         kind = "control" if (path, number, line) in control else "data"
         rows.append("\t".join([f"M{start + offset:02d}", path, str(number), kind, operator,
-                               line.strip(), new.strip(), "-", "no"]))
+                               line.strip(), new.strip(), "-", "no", ""]))
     table.write_text("\n".join(rows) + "\n")
 
 

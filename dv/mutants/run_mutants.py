@@ -26,6 +26,29 @@ def test_args(test):
     raise KeyError(test)
 
 
+def prove(name, rtl, work):
+    """eqy of the original against the copy, from the proof's template in dv/mutants/eqy"""
+    template = ROOT / "dv/mutants/eqy" / f"{name}.eqy"
+    if not template.exists():
+        return f"no proof {template.name}"
+    stubs = ROOT / "syn/stubs.sv"
+    gold = " ".join(str(ROOT / f) for f in rtl)
+    gate = " ".join(str(work / f) for f in rtl)
+    config = work / "equiv.eqy"
+    config.write_text(template.read_text().format(gold=f"{gold} {stubs}", gate=f"{gate} {stubs}",
+                                                  root=ROOT))
+    try:
+        proc = subprocess.run(f"cd {work} && eqy -f equiv.eqy", shell=True, capture_output=True,
+                              text=True, timeout=1800)
+        out = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        return "eqy time-out, not proved"
+    (work / "eqy.log").write_text(out)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in out:
+        return "proved equivalent"
+    return "not proved"
+
+
 def run(row, build):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -42,9 +65,12 @@ def run(row, build):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
-    files = " ".join(str(work / f) for f in (ROOT / "rtl/ht.f").read_text().split())
-    ref = ROOT / "dv/ref/ht_ref_pkg.sv"
+    rtl = (ROOT / "rtl/ht.f").read_text().split()
     test = row["test"]
+    if test.startswith("eqy:"):
+        return row["id"], prove(test.split(":", 1)[1], rtl, work)
+    files = " ".join(str(work / f) for f in rtl)
+    ref = ROOT / "dv/ref/ht_ref_pkg.sv"
     if test.startswith("unit."):
         unit = test.split(".", 1)[1]
         top = f"tb_{unit}"
@@ -80,13 +106,17 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="+", metavar="ID", help="run only these rows")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     with open(args.table, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
-    active = [r for r in rows if r["ci"] == "yes"]
+    active = [r for r in rows if r["ci"] == "yes" and (not args.only or r["id"] in args.only)]
     waived = {r["id"]: r.get("waiver", "") for r in rows if r.get("waiver")}
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers in the table, at most two are allowed")
+        return 1
     known = {}
     known_path = ROOT / "dv/tests/known_issues.txt"
     if known_path.exists():
@@ -100,9 +130,15 @@ def main():
         return 1
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         results = list(pool.map(lambda r: run(r, build), active))
-    killed = survived = listed = 0
+    killed = proved = survived = listed = 0
     for mutant, outcome in results:
         note = ""
+        if outcome == "proved equivalent":
+            proved += 1
+            print(f"{mutant} {outcome}")
+            if mutant in known:
+                print(f"note: {mutant} is proved but still listed as a known issue")
+            continue
         if outcome != "killed" and mutant in waived:
             note = f" (waived: {waived[mutant]})"
         elif outcome != "killed" and mutant in known:
@@ -116,7 +152,8 @@ def main():
             survived += 1
         if outcome == "killed" and mutant in known:
             print(f"note: {mutant} is killed but still listed as a known issue")
-    print(f"mutants: {killed} killed, {listed} not killed and listed, {survived} not killed and not listed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {listed} not killed and listed, "
+          f"{survived} not killed and not listed")
     return 1 if survived else 0
 
 
