@@ -428,17 +428,17 @@ that reach each one.
      - a node of each class decoded whole
      - not reached, the node decoders are not built yet
 
-The tests also print what they reached: the number of found and duplicate
-records, the DCIs checked against their payload, the read bursts and the most
-in flight, the jobs held to the bound, and in ``irq_race`` the trials whose
-clear fell in the cycle of the done event.
-
 A node decoded whole is not seen at the ports or in the records. It is taken
 from the class read port of ``ht_frozen`` (``i_node_idx``, ``o_node_class`` one
 cycle later): an internal node of the pass (index 1 to ``N`` - 1) whose class
 is read and whose size is within the limit of its class. Because the tree
 sequencer stops at the first node on the way down that qualifies, such a read
 is the node that is decoded whole.
+
+The tests also print what they reached: the number of found and duplicate
+records, the DCIs checked against their payload, the read bursts and the most
+in flight, the jobs held to the bound, and in ``irq_race`` the trials whose
+clear fell in the cycle of the done event.
 
 Coverage run
 ------------
@@ -478,14 +478,8 @@ elaborated in the default build (the generate branches of ``CACHE_EN`` = 0 and
 ``ADAPTIVE_EN`` = 0) has no points. The uncovered lines and branches are
 written to ``build/cov/missed.txt``.
 
-Every exclusion is listed in ``dv/cov/exclusions.txt`` with its reason.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Excluded
-     - Reason
-   * - code under ```ifndef SYNTHESIS`` in every RTL file
-     - assertions and the registers only they read, which synthesis leaves out
-   * - the ```ifdef SYNTHESIS`` branches of ``ht_clkgate`` and ``ht_ram_sp``
-     - the ICG cell and the fakeram macros, not compiled in simulation
+Every exclusion is listed with its reason in ``dv/cov/exclusions.txt``. It
+holds the code under ```ifndef SYNTHESIS`` in every RTL file (assertions and
+the registers only they read) and the ```ifdef SYNTHESIS`` branches of
+``ht_clkgate`` and ``ht_ram_sp`` (the ICG cell and the fakeram macros), which
+are not compiled in simulation.
