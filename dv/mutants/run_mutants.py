@@ -11,8 +11,10 @@ from pathlib import Path
 
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)", re.M)
 ROOT = Path(__file__).resolve().parents[2]
+# the code run once at start-up is compiled without optimisation, which shortens every build and
+# leaves the simulation speed as it is
 VFLAGS = ("--binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique "
-          "-O2 --build-jobs 2 -CFLAGS -O1")
+          "-O2 --build-jobs 2 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'")
 PARAMS = {"default": "-GCACHE_EN=1 -GADAPTIVE_EN=1", "base": "-GCACHE_EN=0 -GADAPTIVE_EN=0"}
 
 
