@@ -32,7 +32,9 @@ def prove(name, rtl, work):
     """eqy of the original against the copy, from the proof's template in dv/mutants/eqy"""
     template = ROOT / "dv/mutants/eqy" / f"{name}.eqy"
     if not template.exists():
-        return f"no proof {template.name}"
+        return f"no proof {template.name}, not proved"
+    if not shutil.which("eqy"):
+        return "eqy not found, not proved"
     stubs = ROOT / "syn/stubs.sv"
     gold = " ".join(str(ROOT / f) for f in rtl)
     gate = " ".join(str(work / f) for f in rtl)
