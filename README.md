@@ -135,6 +135,6 @@ Each failing test below runs in `make test` and is reported as a known issue.
 | The 36-candidate job takes about 40,200 cycles against the target of 22,000 | node decoders and the adaptive list are not built; every pass is bit-by-bit at list size 8 |
 | Node decoders, adaptive list, default metric lines and the flop-enable fraction | not built or not measured yet |
 | Mean depth at abort on noise is 70% of the information bits against the target of 40% | the default line never ends a pass; lines written in the job bring it to 38% on the test vectors (`ref.line`), and defaults from BLER and abort-depth runs over mixed levels are not set yet |
-| Eight deliberate test bugs are not killed by their catching test (`dv/tests/known_issues.txt`, `mutant.*`) | each needs a new test or a proof of equivalence; two more are waived with their reasons in the table |
+| Two deliberate test bugs (M20 and M27) are neither killed nor proved equivalent (`dv/tests/known_issues.txt`, `mutant.*`) | the reasons are given in the known issues; two more are waived with their reasons in the table |
 | Coverage, formal proofs, `make pnr` and the gate-level test | not built yet |
 | CI takes longer than the aim of ten minutes | mostly the mutant builds, one Verilator build of the testbench per mutant |
