@@ -400,6 +400,11 @@ package ht_tb_pkg;
           break;
         end
         job.tx.push_back(tx);
+      end else if (w[0] == "line" && job != null && w.size() == 3 && w[1].atoi() >= 0 &&
+                   w[1].atoi() < LINES) begin
+        void'(parse_hex(w[2], value));
+        job.line[w[1].atoi()] = value[31:0];
+        job.line_given[w[1].atoi()] = 1'b1;
       end else if (w[0] == "end" && job != null) begin
         jobs.push_back(job);
         job = null;

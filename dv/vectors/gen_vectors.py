@@ -150,6 +150,15 @@ def parse(text):
                     f"tx {tx.first_cce} {tx.level} {tx.a} {tx.rnti:04x} "
                     f"{tx.payload:0{(tx.a + 3) // 4}x} {len(tx.bits)} {tx.bits}"
                 )
+            elif key == "line":
+                args_count(words, 4, 4)
+                size, level, offset, slope = (number(w) for w in words[1:])
+                if size not in (2, 8) or level not in hc.LEVELS:
+                    raise CaseError(f"no line word for list size {size} and level {level}")
+                if not (0 <= offset <= 0xFFFF and 0 <= slope <= 0xFFFF):
+                    raise CaseError("line offset and slope are 16-bit values")
+                word = 5 * (size == 8) + hc.LEVELS.index(level)
+                job.lines.append(f"line {word} {offset << 16 | slope:08x}")
             elif key == "noise":
                 args_count(words, 3, 3)
                 if job.noise is not None:

@@ -362,6 +362,9 @@ def read_vectors(path):
             assert e == hc.CCE_LLRS * level and len(words[7]) == e and set(words[7]) <= {"0", "1"}
             assert len(words[5]) == (a + 3) // 4
             jobs[-1]["txs"].append((first, level, a, int(words[4], 16), int(words[5], 16), words[7]))
+        elif words[0] == "line":
+            assert len(words) == 3 and 0 <= int(words[1]) < 10 and len(words[2]) == 8
+            jobs[-1].setdefault("lines", {})[int(words[1])] = int(words[2], 16)
         else:
             assert words == ["end"]
             assert jobs[-1]["noise"] is not None and 1 <= len(jobs[-1]["cands"]) <= 48
@@ -454,6 +457,9 @@ def test_random_mode(tmp_path):
         ("seed 1\njob 108 1\nnoise 0 8 1\ncand 0 4 40\n", "aligned"),
         ("seed 1\njob 100 1\nnoise 0 8 1\ncand 0 1 40\ntx 0 1 90 1\n", "no valid code"),
         ("seed 1\njob 100 1\nnoise 0 8 1\ncand 0 1 12\ntx 0 1 12 1 1000\n", "wider"),
+        ("seed 1\njob 100 1\nnoise 0 8 1\ncand 0 1 12\nline 4 1 0 0\n", "no line word"),
+        ("seed 1\njob 100 1\nnoise 0 8 1\ncand 0 1 12\nline 2 3 0 0\n", "no line word"),
+        ("seed 1\njob 100 1\nnoise 0 8 1\ncand 0 1 12\nline 2 1 65536 0\n", "16-bit"),
     ],
 )
 def test_case_errors(text, message):
