@@ -80,7 +80,7 @@ $(BUILD)/unit_%/Vtb: dv/unit/tb_%.sv dv/unit/tb_%.f $(RTL) $(REF)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f $(RTL_F) $(REF) -f dv/unit/tb_$*.f \
 	  --top-module tb_$* -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(BUILD)/ref_tb/Vtb: dv/ref/tb_ref.sv dv/ref/tb_ref.f $(REF)
+$(BUILD)/ref_tb/Vtb: dv/ref/tb_ref.sv dv/ref/tb_ref.f $(REF) dv/tb/ht_tb_pkg.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f dv/ref/tb_ref.f --top-module tb_ref -o Vtb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
@@ -91,6 +91,8 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
 	   echo "ref.noise $(BUILD)/ref_tb/Vtb +TEST=ref_noise +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   echo "ref.line $(BUILD)/ref_tb/Vtb +TEST=ref_line +VEC=$(BUILD)/vectors/smoke.vec"; \
 	   echo "ref.crc_fail $(BUILD)/ref_tb/Vtb +TEST=ref_crc_fail +VEC=$(BUILD)/vectors/smoke.vec"; \
+	   echo "ref.neighbour $(BUILD)/ref_tb/Vtb +TEST=ref_neighbour +VEC=$(BUILD)/vectors/neighbour_rnti.vec"; \
+	   echo "ref.abort_depth $(BUILD)/ref_tb/Vtb +TEST=ref_abort_depth +VEC=$(BUILD)/vectors/abort_depth.vec"; \
 	   for u in $(UNITS); do \
 	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \

@@ -285,7 +285,8 @@ package ht_ref_pkg;
   localparam int COV_LINE_ABORT = 8;
   localparam int COV_MARGIN = 9;
   localparam int COV_FOUND = 10;
-  localparam int COV_EVENTS = 11;
+  localparam int COV_RANK_TIE = 11;
+  localparam int COV_EVENTS = 12;
 
   int unsigned ref_cover[2][COV_EVENTS];
 
@@ -295,7 +296,7 @@ package ht_ref_pkg;
 
   function automatic string ref_cover_text(bit list8);
     return $sformatf(
-        "list %0d: frozen leaves %0d, information leaves %0d, rate-0 %0d, rate-1 %0d, repetition %0d, SPC %0d, tied node forks %0d, crc aborts %0d, line aborts %0d, margin rejects %0d, found %0d",
+        "list %0d: frozen leaves %0d, information leaves %0d, rate-0 %0d, rate-1 %0d, repetition %0d, SPC %0d, tied node forks %0d, tied node ranks %0d, crc aborts %0d, line aborts %0d, margin rejects %0d, found %0d",
         list8 ? LIST : 2,
         ref_cover[list8][COV_FROZEN_LEAF],
         ref_cover[list8][COV_INFO_LEAF],
@@ -304,6 +305,7 @@ package ht_ref_pkg;
         ref_cover[list8][COV_REP],
         ref_cover[list8][COV_SPC],
         ref_cover[list8][COV_NODE_TIE],
+        ref_cover[list8][COV_RANK_TIE],
         ref_cover[list8][COV_CRC_ABORT],
         ref_cover[list8][COV_LINE_ABORT],
         ref_cover[list8][COV_MARGIN],
@@ -574,7 +576,20 @@ package ht_ref_pkg;
           for (int lane = 0; lane < LIST; lane++) begin
             int q[NODE_BITS_MAX];
             bit parity;
+            bit rank_tie;
             if (!lanes[lane].held) continue;
+            rank_tie = 1'b0;
+            for (int i = 0; i < width; i++) begin
+              for (int m = 0; m < i; m++) begin
+                if (ref_magnitude(
+                        lanes[lane].alpha[width+i]
+                    ) == ref_magnitude(
+                        lanes[lane].alpha[width+m]
+                    ))
+                  rank_tie = 1'b1;
+              end
+            end
+            if (rank_tie) events[COV_RANK_TIE]++;
             parity = 1'b0;
             for (int i = 0; i < width; i++) begin
               lanes[lane].node[i] = (lanes[lane].alpha[width+i] < 0);

@@ -406,6 +406,12 @@ module tb_ref;
             tx.bits
         ));
         current.tx.push_back(tx);
+      end else if (word == "line") begin
+        int index;
+        logic [31:0] value;
+        void'($sscanf(line, "line %d %h", index, value));
+        current.job.line[index/LEVELS][index%LEVELS] = line_t'(value);
+        current.job.line_written[index/LEVELS][index%LEVELS] = 1'b1;
       end else if (word == "end") begin
         jobs.push_back(current);
       end
@@ -1430,6 +1436,195 @@ module tb_ref;
     check(reruns > 0 && line_final > 0 && out_of_line > 0, "adaptive: a case was not reached");
   endtask
 
+  // jobs of a vector file with the coreset that the top-level channel plant builds, unwritten lines
+  function automatic bit plant_jobs(string path, ref ref_job_t jobs[$],
+                                    ref ht_tb_pkg::job_c tb_jobs[$]);
+    string why;
+    jobs.delete();
+    if (!ht_tb_pkg::read_vectors(path, tb_jobs, why)) begin
+      check(1'b0, why);
+      return 1'b0;
+    end
+    foreach (tb_jobs[k]) begin
+      ref_job_t job;
+      ht_tb_pkg::plant_job(tb_jobs[k]);
+      job = empty_job();
+      job.cand_count = tb_jobs[k].count();
+      job.rnti_count = tb_jobs[k].rnti_count;
+      for (int r = 0; r < RNTI_MAX; r++) job.rnti[r] = tb_jobs[k].rnti[r];
+      foreach (tb_jobs[k].cand[c]) job.cand[c] = tb_jobs[k].cand[c];
+      for (int w = 0; w < LINES; w++) begin
+        job.line[w/LEVELS][w%LEVELS] = line_t'(tb_jobs[k].line[w]);
+        job.line_written[w/LEVELS][w%LEVELS] = tb_jobs[k].line_given[w];
+      end
+      jobs.push_back(job);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int popcount16(logic [15:0] x);
+    int count = 0;
+    for (int b = 0; b < 16; b++) count += int'(x[b]);
+    return count;
+  endfunction
+
+  // DCIs sent to an RNTI one bit away from an RNTI of the job are never found, at either list
+  // size and on either build
+  task automatic test_neighbour(string path);
+    ref_job_t jobs[$];
+    ht_tb_pkg::job_c tb_jobs[$];
+    bit cce_error[256];
+    int sent = 0;
+    int ended[3] = '{0, 0, 0};
+    bit bits_seen[16];
+    if (!plant_jobs(path, jobs, tb_jobs)) return;
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+    foreach (bits_seen[b]) bits_seen[b] = 1'b0;
+    foreach (jobs[k]) begin
+      check(tb_jobs[k].sigma == 0.0, $sformatf("%s job %0d carries noise", path, k));
+      foreach (tb_jobs[k].tx[t]) begin
+        ht_tb_pkg::tx_c tx = tb_jobs[k].tx[t];
+        int near = 0;
+        int cand = -1;
+        for (int r = 0; r < jobs[k].rnti_count; r++) begin
+          check(jobs[k].rnti[r] != tx.rnti, $sformatf(
+                "%s job %0d: RNTI %h is monitored", path, k, tx.rnti));
+          if (popcount16(jobs[k].rnti[r] ^ tx.rnti) == 1) begin
+            near++;
+            for (int b = 0; b < 16; b++)
+            if ((jobs[k].rnti[r] ^ tx.rnti) == 16'(1 << b)) bits_seen[b] = 1'b1;
+          end
+        end
+        check(near > 0, $sformatf("%s job %0d: RNTI %h is no neighbour", path, k, tx.rnti));
+        foreach (tb_jobs[k].cand[c]) begin
+          if (int'(tb_jobs[k].cand[c].first_cce) == tx.first_cce &&
+              int'(tb_jobs[k].cand[c].level) == tx.level && int'(tb_jobs[k].cand[c].a) == tx.a)
+            cand = c;
+        end
+        check(cand >= 0, $sformatf(
+              "%s job %0d: tx on CCE %0d has no candidate", path, k, tx.first_cce));
+        sent++;
+      end
+      for (int c = 0; c < jobs[k].cand_count; c++) begin
+        logic signed [7:0] d[NMAX];
+        code_t code;
+        code = cand_input(jobs[k].cand[c], tb_jobs[k].llr, d);
+        for (int list8 = 0; list8 < 2; list8++) begin
+          pass_result_t pass;
+          pass = ref_decode_pass(code, d, list8[0], jobs[k].rnti_count, jobs[k].rnti);
+          check(!pass.found, $sformatf(
+                "neighbour job %0d candidate %0d (CCE %0d level %0d A %0d), list8 %0d: %s",
+                k,
+                c,
+                jobs[k].cand[c].first_cce,
+                jobs[k].cand[c].level,
+                jobs[k].cand[c].a,
+                list8,
+                pass_str(
+                    pass
+                )
+                ));
+          if (pass.crc_abort) ended[0]++;
+          else if (pass.line_abort) ended[1]++;
+          else ended[2]++;
+        end
+      end
+      for (int adaptive = 0; adaptive < 2; adaptive++) begin
+        record_t rec[$];
+        ref_decode_job(jobs[k], tb_jobs[k].llr, cce_error, rec, adaptive[0]);
+        check_passes($sformatf("neighbour job %0d adaptive %0d", k, adaptive), jobs[k],
+                     tb_jobs[k].llr, rec, ref_last_stats(), adaptive[0]);
+        foreach (rec[c]) begin
+          check(
+              rec[c].status == ST_NOT_FOUND, $sformatf(
+              "neighbour job %0d adaptive %0d: record %0d status %0d", k, adaptive, c, rec[c].status
+              ));
+        end
+      end
+    end
+    $display(
+        "neighbour RNTIs: %0d DCIs, passes ended on the crc %0d, on the line %0d, rejected by the margin %0d",
+        sent, ended[0], ended[1], ended[2]);
+    check(sent > 0, $sformatf("%s: no DCI sent", path));
+    foreach (bits_seen[b])
+      check(bits_seen[b], $sformatf("%s: RNTI bit %0d never flipped", path, b));
+  endtask
+
+  // Mean depth at abort on noise, over every aborted pass of the job with its lines at their
+  // defaults, against 40% of the information bits, and no detection.
+  task automatic test_abort_depth(string path);
+    ref_job_t jobs[$];
+    ht_tb_pkg::job_c tb_jobs[$];
+    bit cce_error[256];
+    if (!plant_jobs(path, jobs, tb_jobs)) return;
+    for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
+    for (int adaptive = 0; adaptive < 2; adaptive++) begin
+      longint depth = 0;
+      longint bits = 0;
+      int aborts = 0;
+      int found = 0;
+      int candidates = 0;
+      bit met;
+      foreach (jobs[k]) begin
+        record_t rec[$];
+        job_stats_t stats;
+        check(tb_jobs[k].tx.size() == 0 && tb_jobs[k].sigma != 0.0, $sformatf(
+              "%s job %0d is not noise only", path, k));
+        ref_decode_job(jobs[k], tb_jobs[k].llr, cce_error, rec, adaptive[0]);
+        stats = ref_last_stats();
+        check_passes($sformatf("abort depth job %0d adaptive %0d", k, adaptive), jobs[k],
+                     tb_jobs[k].llr, rec, stats, adaptive[0]);
+        foreach (rec[c]) begin
+          logic signed [7:0] d[NMAX];
+          code_t code;
+          pass_result_t pass;
+          candidates++;
+          if (rec[c].status inside {ST_FOUND, ST_DUPLICATE}) found++;
+          if (!ref_cand_valid(jobs[k].cand[c])) continue;
+
+          // information bits of every aborted pass, as the job rule runs them
+          code = cand_input(jobs[k].cand[c], tb_jobs[k].llr, d);
+          pass = ref_decode_pass(
+              code,
+              d,
+              !adaptive[0],
+              jobs[k].rnti_count,
+              jobs[k].rnti,
+              ref_job_line(
+                  jobs[k], !adaptive[0], jobs[k].cand[c])
+          );
+          if (pass.crc_abort || pass.line_abort) bits += longint'(code.k);
+          if (adaptive && rec[c].reran) begin
+            pass = ref_decode_pass(
+                code,
+                d,
+                1'b1,
+                jobs[k].rnti_count,
+                jobs[k].rnti,
+                ref_job_line(
+                    jobs[k], 1'b1, jobs[k].cand[c])
+            );
+            if (pass.crc_abort || pass.line_abort) bits += longint'(code.k);
+          end
+        end
+        depth += longint'(stats.depth);
+        aborts += int'(stats.aborts);
+      end
+      met = aborts > 0 && bits > 0 && 100 * depth < 40 * bits && found == 0;
+      $display(
+          "MEASURE ref_abort_depth adaptive %0d: depth %0d of %0d information bits (%0.1f%%) over %0d aborted passes, target under 40%%, %0d of %0d candidates detected, target 0: %s",
+          adaptive, depth, bits, (bits > 0) ? 100.0 * real'(depth) / real'(bits) : 0.0, aborts,
+          found, candidates, met ? "met" : "missed");
+      check(met, $sformatf(
+            "abort depth, adaptive %0d: %0d of %0d information bits, %0d detected",
+            adaptive,
+            depth,
+            bits,
+            found
+            ));
+    end
+  endtask
+
   // folder of a path with its slash, empty for a bare name
   function automatic string folder(string path);
     for (int i = path.len() - 1; i >= 0; i--) if (path[i] == "/") return path.substr(0, i);
@@ -1465,6 +1660,10 @@ module tb_ref;
       test_vectors(fail_path, same_lines(LINE_DEFAULT), found, outside);
       check(outside > 0, $sformatf("%s: no noiseless tx to an RNTI outside the job", fail_path));
       test_vectors(fail_path, CHOSEN_LINES, found, outside);
+    end else if (test == "ref_neighbour") begin
+      test_neighbour(path);
+    end else if (test == "ref_abort_depth") begin
+      test_abort_depth(path);
     end else if (test == "ref_noise") begin
       test_noise(1'b1, same_lines(LINE_DEFAULT), 1'b0, depth, line_aborts, k_sum);
     end else if (test == "ref_line") begin
