@@ -37,6 +37,7 @@ endfunction
 // moved up by whole megabytes, which keeps its offset inside the 4 KB page
 task load_jobs(job_c list[$]);
   logic [7:0] seen[logic [AXI_ADDR_W-1:0]];
+  ref_cover_clear();
   foreach (list[k]) begin
     int cces;
     if (list[k].llr.size() == 0) plant_job(list[k]);
@@ -129,6 +130,8 @@ task run_jobs(job_c list[$], int ring, string what);
       "%s: %0d jobs, %0d records, %0d found, %0d duplicates, %0d sent DCIs checked, %0d read bursts, at most %0d open, %0d jobs held to the bound",
       what, list.size(), total, found_seen, dup_seen, tx_checked, reads_seen, max_reads_open,
       bound_checked);
+  $display("%s: model, %s", what, ref_cover_text(1'b0));
+  $display("%s: model, %s", what, ref_cover_text(1'b1));
 endtask
 
 // memory that keeps to the conditions of the job bound, with random gaps
@@ -165,6 +168,20 @@ task test_vectors(int check, output string why);
       foreach (act_rec[g])
       if (act_rec[g].status != ST_NOT_FOUND)
         tb_error($sformatf("record %0d: %s, every candidate should fail", g, rec_str(act_rec[g])));
+      foreach (list[k]) begin
+        foreach (list[k].exp_rec[i]) begin
+          if (list[k].exp_rec[i].status != ST_NOT_FOUND)
+            tb_error($sformatf(
+                     "job %0d candidate %0d: the reference model gives %s, every candidate should fail",
+                     k,
+                     i,
+                     rec_str(
+                         list[k].exp_rec[i]
+                     )
+                     ));
+        end
+      end
+      if (act_rec.size() == 0) tb_error("no record read back");
     end
     CHECK_DUPLICATE: begin
       if (dup_seen == 0) tb_error("no duplicate record on overlapping candidates");
@@ -312,10 +329,63 @@ task test_target36(output string why);
   reader_period = 4;
   reader_batch = 16;
   run_jobs(list, 64, test_name);
+  if (!jobs[0].done) begin
+    tb_error("target36: the job never finished");
+    return;
+  end
   measured_cycles = jobs[0].done_cycle - jobs[0].doorbell_cycle;
-  $display("MEASURE target36_cycles %0d", measured_cycles);
+  $display("MEASURE target36_cycles %0d target 22000 %s", measured_cycles,
+           (measured_cycles <= 22_000) ? "met" : "missed");
   if (measured_cycles > 22_000)
-    $display("target36: %0d cycles, target 22000 missed", measured_cycles);
+    tb_error($sformatf("target36: %0d cycles, target 22000", measured_cycles));
+endtask
+
+// noise-only job of one payload size: mean depth at abort from the statistics registers under 40%
+// of the information bits, and no detection
+task test_abort_depth(output string why);
+  job_c list[$];
+  logic [31:0] depth;
+  logic [31:0] aborts;
+  int k;
+  bit met;
+  load_vectors(list, why);
+  if (why != "") return;
+  k = 0;
+  foreach (list[j]) begin
+    if (list[j].tx.size() != 0 || list[j].sigma == 0.0) begin
+      why = $sformatf("%s: job %0d is not noise only", vec_path, j);
+      return;
+    end
+    foreach (list[j].cand[i]) begin
+      if (k == 0) k = int'(list[j].cand[i].a) + CRC_W;
+      if (int'(list[j].cand[i].a) + CRC_W != k) begin
+        why = $sformatf("%s: candidates of more than one payload size", vec_path);
+        return;
+      end
+    end
+  end
+  if (list.size() != 1) begin
+    why = $sformatf("%s holds %0d jobs, one is needed", vec_path, list.size());
+    return;
+  end
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  reg_read(REG_STAT_DEPTH, depth);
+  reg_read(REG_STAT_ABORTS, aborts);
+  met = aborts != 0 && 100 * longint'(depth) < 40 * longint'(aborts) * longint'(k) &&
+      found_seen == 0 && dup_seen == 0;
+  $display(
+      "MEASURE abort_depth depth %0d over %0d aborted passes of K %0d (%0.1f%%), target under 40%%, %0d detected, target 0: %s",
+      depth, aborts, k, (aborts != 0) ? 100.0 * real'(depth) / real'(aborts) / real'(k) : 0.0,
+      found_seen + dup_seen, met ? "met" : "missed");
+  if (found_seen != 0 || dup_seen != 0)
+    tb_error($sformatf("%0d found and %0d duplicate records on noise", found_seen, dup_seen));
+  if (aborts == 0) tb_error("abort_depth: no pass aborted");
+  else if (100 * longint'(depth) >= 40 * longint'(aborts) * longint'(k))
+    tb_error(
+        $sformatf(
+        "abort_depth: mean depth %0d of %0d information bits, target under 40%%", depth / aborts, k
+        ));
 endtask
 
 // lines at list size 8 for levels 1 to 16, measured with the reference model on the noise and
@@ -393,6 +463,123 @@ task test_noise_line(output string why);
            sent[sent.size()-1].exp_stats.aborts, sent[sent.size()-1].exp_stats.depth);
 endtask
 
+// every node class and both abort kinds at each list size the build decodes, according to the model
+function void expect_model_events(string what, string names[$]);
+  for (int list8 = 0; list8 < 2; list8++) begin
+    bit decoded;
+    decoded = list8[0] || adaptive_en;
+    foreach (names[n]) begin
+      int unsigned count;
+      count = ref_count(list8[0], names[n]);
+      if (decoded && count == 0)
+        tb_error($sformatf(
+                 "%s: the model decodes no %s at list size %0d", what, names[n], list8 ? LIST : 2));
+      if (!decoded && count != 0)
+        tb_error($sformatf(
+                 "%s: the model decodes %s at list size 2 without the adaptive list", what, names[n]
+                 ));
+    end
+  end
+endfunction
+
+// records of the model in decode order, which is job order when every candidate sits in one window
+task test_node_mix(output string why);
+  job_c list[$];
+  int pattern;
+  int rerun_next;
+  load_vectors(list, why);
+  if (why != "") return;
+  foreach (list[k]) begin
+    foreach (list[k].cand[i]) begin
+      if (list[k].cand[i].first_cce[7:4] != list[k].cand[0].first_cce[7:4]) begin
+        why = $sformatf("%s: job %0d spans more than one window", vec_path, k);
+        return;
+      end
+    end
+  end
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  expect_model_events(test_name, '{"rate0", "rate1", "rep", "spc", "crc_abort", "line_abort"});
+
+  // a rerun with the next candidate behind it, and list-2 and list-8 passes on neighbours
+  pattern = 0;
+  rerun_next = 0;
+  foreach (list[k]) begin
+    record_t r[$];
+    r = list[k].exp_rec;
+    for (int i = 0; i < r.size(); i++) begin
+      if (!adaptive_en && r[i].reran)
+        tb_error($sformatf("job %0d candidate %0d: rerun without the adaptive list", k, i));
+      if (r[i].reran && i + 1 < r.size() && r[i+1].status inside {ST_NOT_FOUND, ST_FOUND, ST_DUPLICATE})
+        rerun_next++;
+      if (i > 0 && i + 1 < r.size() && r[i].reran && !r[i-1].reran && !r[i+1].reran &&
+          r[i-1].status inside {ST_NOT_FOUND, ST_FOUND, ST_DUPLICATE} &&
+          r[i+1].status inside {ST_NOT_FOUND, ST_FOUND, ST_DUPLICATE})
+        pattern++;
+    end
+  end
+  $display("%s: %0d reruns followed by a decoded candidate, %0d list-2, list-8, list-2 runs",
+           test_name, rerun_next, pattern);
+  if (adaptive_en && (rerun_next == 0 || pattern == 0))
+    tb_error("node_mix: no rerun between candidates decoded at list size 2 in the model records");
+endtask
+
+// equal metrics inside rate-1 and SPC nodes on zero LLRs, equal magnitudes on noiseless DCIs
+task test_node_ties(output string why);
+  job_c list[$];
+  load_vectors(list, why);
+  if (why != "") return;
+  foreach (list[k]) begin
+    if (list[k].sigma != 0.0) begin
+      why = $sformatf("%s: job %0d carries noise", vec_path, k);
+      return;
+    end
+  end
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  expect_model_events(test_name, '{"rate1", "spc", "node_tie", "rank_tie"});
+endtask
+
+// every line word written by some job, and every word that the build uses changes a record of
+// the model when it is left unwritten
+task test_line_words(output string why);
+  job_c list[$];
+  bit written[LINES];
+  bit observed[LINES];
+  string text;
+  load_vectors(list, why);
+  if (why != "") return;
+  foreach (written[w]) begin
+    written[w]  = 1'b0;
+    observed[w] = 1'b0;
+  end
+  memory_for_bound();
+  run_jobs(list, 64, test_name);
+  foreach (list[k]) begin
+    for (int w = 0; w < LINES; w++) begin
+      job_c other;
+      if (!list[k].line_given[w]) continue;
+      written[w] = 1'b1;
+      other = new list[k];
+      other.line_given[w] = 1'b0;
+      expect_job(other);
+      foreach (other.exp_rec[i]) if (other.exp_rec[i] != list[k].exp_rec[i]) observed[w] = 1'b1;
+    end
+  end
+  text = "";
+  for (int w = 0; w < LINES; w++) begin
+    bit used;
+    used = (w >= LEVELS) || adaptive_en;
+    text = {text, $sformatf(" %0d:%0d", w, observed[w])};
+    if (!written[w]) tb_error($sformatf("line word %0d written by no job", w));
+    else if (used && !observed[w])
+      tb_error($sformatf("line word %0d changes no record of the model", w));
+    else if (!used && observed[w])
+      tb_error($sformatf("list-2 line word %0d changes a record without the adaptive list", w));
+  end
+  $display("%s: line words that change a record of the model%s", test_name, text);
+endtask
+
 task run_decode_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -407,6 +594,11 @@ task run_decode_test(string name, output bit handled, output string why);
     "ring_wait": test_ring_wait(why);
     "bus_error": test_bus_error(why);
     "target36": test_target36(why);
+    "abort_depth": test_abort_depth(why);
+    "node_mix": test_node_mix(why);
+    "node_ties": test_node_ties(why);
+    "line_words": test_line_words(why);
+    "neighbour_rnti": test_vectors(CHECK_ALL_NOT_FOUND, why);
     "noise_line": test_noise_line(why);
     default: begin
       if (name.len() > 7 && name.substr(0, 6) == "random_") test_random(why);

@@ -448,7 +448,46 @@ package ht_tb_env_pkg;
     function bit ref_job(job_c job);
       return 1'b0;
     endfunction
+
+    function void ref_cover_clear();
+    endfunction
+
+    function int unsigned ref_count(bit list8, string name);
+      return 0;
+    endfunction
+
+    function string ref_cover_text(bit list8);
+      return "no reference model";
+    endfunction
 `else
+
+    // decoding events of the model over the jobs loaded since the last clear
+    function void ref_cover_clear();
+      ht_ref_pkg::ref_cover_clear();
+    endfunction
+
+    function int unsigned ref_count(bit list8, string name);
+      int index;
+      case (name)
+        "rate0": index = ht_ref_pkg::COV_RATE0;
+        "rate1": index = ht_ref_pkg::COV_RATE1;
+        "rep": index = ht_ref_pkg::COV_REP;
+        "spc": index = ht_ref_pkg::COV_SPC;
+        "node_tie": index = ht_ref_pkg::COV_NODE_TIE;
+        "rank_tie": index = ht_ref_pkg::COV_RANK_TIE;
+        "crc_abort": index = ht_ref_pkg::COV_CRC_ABORT;
+        "line_abort": index = ht_ref_pkg::COV_LINE_ABORT;
+        default: begin
+          tb_error($sformatf("no model counter named %s", name));
+          return 0;
+        end
+      endcase
+      return ht_ref_pkg::ref_cover[list8][index];
+    endfunction
+
+    function string ref_cover_text(bit list8);
+      return ht_ref_pkg::ref_cover_text(list8);
+    endfunction
 
     function bit ref_job(job_c job);
       ht_ref_pkg::ref_job_t rj;
