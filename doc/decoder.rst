@@ -157,6 +157,8 @@ bits to its CRC check in increasing leaf order, as if they had been decided at
 their leaves one after another, and the CRC abort is tested once, after the
 last of them. The distributed CRC interleaver places every CRC bit after the
 payload bits it checks, so the order inside a node changes no outcome.
+A CRC abort after a node reports the metric of lane 0 after the node's last
+fork, and its depth includes every information bit of the node.
 
 The depth of a pass counts information bits decided, with every information
 bit of a node counted when the node ends.

@@ -46,7 +46,9 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        ``reader_batch`` records and writes ``RING_RD`` past them.
    * - Scoreboard
      - ``env_c::check_record``, ``env_c::check_sent``
-     - Compares every record with ``ht_ref_pkg::ref_decode_job``. Config-error
+     - Compares every record with ``ht_ref_pkg::ref_decode_job``, which is
+       given the ``ADAPTIVE_EN`` of the build and the written flag of every
+       line word, so an unwritten word takes ``LINE_DEFAULTS``. Config-error
        and bus-error records are also derived from the record rules and must
        agree with the model. Every DCI sent with sigma 0 to an RNTI of the job
        must be reported on its candidate, found with that RNTI index and
@@ -73,6 +75,12 @@ ring room and the end of the previous job to that response must stay within
 
 The same monitor counts the reads of every 16-byte beat of the read port, from
 which the fetch-count test recovers the CCEs fetched.
+
+Vector files are made by ``dv/vectors/gen_vectors.py`` from the case files in
+``dv/tests/cases``. A case file holds ``seed``, ``job``, ``noise``, ``cand`` and
+``tx`` lines, and ``line S L OFFSET SLOPE`` writes the line word of list size
+``S`` (2 or 8) and level ``L``. Every codeword is decoded back by py3gpp's SC
+decoder before it is written.
 
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
@@ -254,6 +262,13 @@ the memory keeps to the conditions of the job bound.
    * - ``crc_fail``
      - ``crc_fail``
      - DCIs whose CRC fails for every RNTI of the job: every record not found.
+       The DCI sent to 1235 with 1234 monitored must not be found.
+   * - ``neighbour_rnti``
+     - ``neighbour_rnti``
+     - Noiseless DCIs sent to 4601 with one RNTI bit flipped, for each of the
+       16 bits at each level 1 to 16 (80 candidates in four jobs), with 4601
+       monitored and the sent RNTI not. Every record and every record of the
+       model must be not found.
    * - ``equal_ke``
      - ``equal_ke``
      - Neighbouring candidates of equal K and E with the signal on the second
@@ -291,9 +306,40 @@ the memory keeps to the conditions of the job bound.
    * - ``target36``
      - ``target36``
      - The 36-candidate job with first data after 40 cycles and every ready
-       low half the time. Prints ``MEASURE target36_cycles N``, the cycles from
-       the doorbell's response to the last write response. A figure above
-       22,000 is reported and does not fail the test.
+       low half the time. Prints ``MEASURE target36_cycles N target 22000``
+       and ``met`` or ``missed``, counting from the doorbell's response to the
+       last write response. The test fails above 22,000 cycles.
+   * - ``abort_depth``
+     - ``abort_depth``
+     - A noise-only job of 48 candidates at every level, all with A = 39, and
+       its line words unwritten. The mean depth at abort, ``STAT_DEPTH`` over
+       ``STAT_ABORTS`` and K, must be under 40% of the information bits, and no
+       record may be found or duplicate. Prints ``MEASURE abort_depth`` with
+       the figure, the target and ``met`` or ``missed``.
+   * - ``node_mix``
+     - ``node_mix``
+     - One window of noisy DCIs, other payload sizes on their CCEs and noise,
+       with line words for both list sizes. The model must decode every node
+       class and end passes on the CRC and on the line at each list size the
+       build decodes, and none at list size 2 without the adaptive list. With
+       the adaptive list, the model records must hold a rerun followed by
+       another decoded candidate, and a rerun between two candidates that end
+       at list size 2. Candidates of one window are decoded in job order. The
+       overlap of a rerun with the recovery of the next candidate cannot be
+       seen at the ports, so the test only makes it happen.
+   * - ``node_ties``
+     - ``node_ties``
+     - Sigma 0: zero LLRs on candidates without a DCI and noiseless DCIs of
+       equal LLR magnitude. The model must see rate-1 and SPC nodes with every
+       child at one metric and with positions of equal magnitude, at each
+       list size the build decodes.
+   * - ``line_words``
+     - ``line_words``
+     - Two jobs that write all ten line words, tight list-2 lines in the
+       first and the line that never ends a pass at list size 2 with tight
+       list-8 lines in the second. Every word that the build uses must change
+       a record of the model when it is left unwritten, and no list-2 word may
+       change one without the adaptive list.
 
 CCE fetch and cache tests
 -------------------------
@@ -393,7 +439,8 @@ each one.
      - ``bus_error``, ``cached_bus_error``, bus tests
    * - ``c_rec_rerun``
      - a record with the rerun flag
-     - not reached yet
+     - ``node_mix``, ``node_ties``, ``line_words`` on the default build, where
+       the model expects reruns
    * - ``c_rec_abort``
      - a record with the abort flag
      - random tests, ``ring_two48``, ``target36``
@@ -419,7 +466,56 @@ each one.
      - an AXI4-Lite address taken in the first cycle after reset
      - ``reset_traffic``
 
+Every decode test also prints the decoding events of the model over its
+jobs, by list size: frozen and information leaves decoded alone, rate-0,
+rate-1, repetition and SPC nodes, rate-1 and SPC forks with every child at one
+metric, nodes with positions of equal magnitude, CRC aborts, line aborts,
+passes rejected by ``DETECT_MARGIN`` and found passes.
+
 The tests also print what they reached: the number of found and duplicate
 records, the DCIs checked against their payload, the read bursts and the most
 in flight, the jobs held to the bound, and in ``irq_race`` the trials whose
 clear fell in the cycle of the done event.
+
+Reference model tests
+---------------------
+
+The model runs alone in ``tb_ref`` (``dv/ref``). Its expectations come from
+*Houting-SCL decoder*, from py3gpp through the vector files and from checks
+that restate a rule independently of the model's code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``ref.selftest``
+     - f, g, penalties and saturation, path selection with ties and empty
+       lanes, code parameters and tables against ``ht_pkg``, rate recovery,
+       duplicates. Every noiseless DCI of seven vector sets decodes to its
+       payload with metric 0 at list sizes 2 and 8, and the node decoders give
+       exactly the bit-by-bit result; all four node classes must occur at both
+       list sizes. Zero-LLR candidates against a closed-form bit-by-bit
+       prediction. Records and statistics of every job against its passes with
+       and without the adaptive list, bus errors, 48 repeated candidates. The
+       adaptive list on single-candidate jobs: a rerun after a list-2 pass in
+       line, none after a line abort or a CRC abort out of line.
+   * - ``ref.noise``
+     - A noise job with no detection, records and statistics against their
+       passes.
+   * - ``ref.line``
+     - The line at leaf granularity on a constructed codeword (bit by bit), a
+       CRC abort ahead of a line crossed in the same node, lines per list size
+       and level, lines that never end a pass, the lines of ``noise_line``
+       bringing the noise depth under 40%.
+   * - ``ref.crc_fail``
+     - DCIs to RNTIs outside the job are not found.
+   * - ``ref.neighbour``
+     - ``neighbour_rnti``: every pass at list sizes 2 and 8 and every record
+       with and without the adaptive list is not found, with all 16 bits
+       flipped. Prints how the passes ended.
+   * - ``ref.abort_depth``
+     - ``abort_depth`` with the coreset of the top-level channel plant: the
+       sum of depths over the sum of K of every aborted pass is under 40%,
+       and nothing is detected, with and without the adaptive list. Prints
+       ``MEASURE ref_abort_depth``.
