@@ -124,9 +124,8 @@ Second review
        and keeps competing by metric, and its children inherit the empty mask.
        The list evolves by metric alone, so the CRC keeps its power to detect,
        and a pass aborts when every path has failed.
-     - ``noise_only``, ``ref.noise``, ``unit.pmsort``, ``unit.sclcore``;
-       ``crc_fail`` stays a known issue for an RNTI that differs from a job
-       RNTI only in its last bit
+     - ``noise_only``, ``ref.noise``, ``unit.pmsort``, ``unit.sclcore``; an
+       RNTI one bit away from a job RNTI needed row 16 as well
    * - 12
      - Write, reserve and read indices counted modulo the ring size cannot tell
        a full ring from an empty one, and a resize left indices outside the
@@ -156,3 +155,77 @@ Second review
        a line that never ends a pass, and the doorbell refuses a job with any
        other required word unwritten.
      - ``written_flags``, ``doorbell_checks``
+
+Review of the built decoder
+---------------------------
+
+The decoder as built with bit-by-bit leaves, and the node decoders, detection
+rule and adaptive list added after it, were reviewed the same way against the
+running design, its tests and its synthesis results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 16
+     - A noiseless DCI for RNTI 1235 (A = 96, level 16) was reported found for
+       RNTI 1234 of the job. The last RNTI bit sits on the last information
+       leaf, whose LLR saturates at 127, so the path that inverts it costs 127
+       and ties with paths that paid one saturated penalty elsewhere. In
+       floating point it costs the sum of all channel LLRs and never reaches
+       the list. Neighbouring C-RNTIs often differ in one bit.
+     - wrong result
+     - A path that passes the CRC is reported only when its metric is within
+       ``DETECT_MARGIN`` (31) of the smallest metric of the list. On noiseless
+       input the closest such neighbour path sits 32 above the best.
+     - ``neighbour_rnti`` (every RNTI bit at every level, both builds),
+       ``crc_fail``, ``ref.neighbour``, ``ref.crc_fail``, ``unit.pmsort``;
+       ``make bler`` compares the neighbour false-detection rate with the
+       floating-point decoder
+   * - 17
+     - ``target36`` printed a missed cycle target and passed, so a miss could
+       not show as a failure.
+     - test defect
+     - Every test that measures a stated target fails when the figure misses
+       it, and a miss stands in ``dv/tests/known_issues.txt`` with its figure.
+       ``make bler`` exits non-zero on a miss and names the figure.
+     - ``target36``, ``enable_fraction``, ``abort_depth``, ``ref.abort_depth``,
+       ``make bler``
+   * - 18
+     - ``ht_sclcore`` was near 600 lines of logic before the node decoders.
+     - maintainability
+     - The metric line (``ht_sclline``), the tree datapath (``ht_sclpath``),
+       the rate-0 and repetition sums (``ht_sclsum``) and the rate-1 and SPC
+       decoder (``ht_sclnode``) are separate modules with their own
+       assertions.
+     - ``unit.sclcore``, ``unit.sclnode``
+   * - 19
+     - The synthesis figures predated the last changes to ``ht_sclcore`` and
+       ``ht_crcsel``.
+     - stale result
+     - ``make synth`` is run again on the decoder with node decoders and the
+       adaptive list, and the README takes its figures.
+     - ``make synth``
+   * - 20
+     - A job table was released when the last result of its job was stored,
+       while the job could still be retiring under write backpressure. The job
+       two after it then took the same table, and a config-error result of its
+       first candidate passed the retirement gate, which compares only the
+       one-bit table tag, and overwrote a slot still to be retired.
+     - data corruption
+     - A job table stays busy until the last record of its job has retired.
+     - ``make formal`` (``order.gate``)
+   * - 21
+     - With lines that never end a pass, every noise candidate of the adaptive
+       build runs a list-2 pass to its CRC abort and then a list-8 rerun, so
+       the adaptive build is slower than the build without it.
+     - target missed
+     - Software writes line words for the SNR of the CORESET. The package
+       defaults stay open, because at the 1% BLER operating points no line
+       separates noise from a DCI within the 0.2 dB allowance.
+     - ``target36``, ``abort_depth``, ``make bler``

@@ -144,12 +144,16 @@ module ht_search_ret
       .o_gclk(table_clk)
   );
 
+  // The write enable repeats the gate enable, so the table holds even where the gate is modelled
+  // as a plain clock, as it is in the formal proofs.
   always_ff @(posedge table_clk) begin
-    rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
-    a_r[i_res_rec.cand] <= i_res_a;
-    cce_r[i_res_rec.cand] <= i_res_cce;
-    last_cce_r[i_res_rec.cand] <= i_res_last_cce;
-    sig_r[i_res_rec.cand] <= res_sig;
+    if (i_res_valid) begin
+      rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
+      a_r[i_res_rec.cand] <= i_res_a;
+      cce_r[i_res_rec.cand] <= i_res_cce;
+      last_cce_r[i_res_rec.cand] <= i_res_last_cce;
+      sig_r[i_res_rec.cand] <= res_sig;
+    end
   end
 
   // earlier found records that overlap and may match
