@@ -21,7 +21,7 @@ PARAMS_default := -GCACHE_EN=1 -GADAPTIVE_EN=1
 PARAMS_base := -GCACHE_EN=0 -GADAPTIVE_EN=0
 
 VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	-O2 --build-jobs $(JOBS) -CFLAGS -O1
+	-O2 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
 .PHONY: all lint elab test vectors pytest sim unit coverage mutants synth bler crosscheck clean

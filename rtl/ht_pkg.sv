@@ -168,7 +168,7 @@ package ht_pkg;
   } line_t;
 
   // by list size (0 for 2, 1 for 8) and level, left open because noise metrics stay below a DCI's
-  localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{default: '{default: line_t'(LINE_DEFAULT)}};
+  localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = {2 * LEVELS{line_t'(LINE_DEFAULT)}};
 
   // job header handed to the search unit at job start
   typedef struct packed {
