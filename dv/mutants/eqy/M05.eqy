@@ -1,6 +1,6 @@
 # pipe_busy is read only by the state transition, so the proof keeps the fan-in of the state
-# register and compares every register in it; issue_r and r1_valid_r are left unmatched and start
-# at their reset value of zero, so abc pdr proves the state transition over every input sequence
+# register. The issue counter and the first two role stages are left unmatched and start at their
+# reset value of zero, so abc pdr proves the state transition over every input sequence.
 [gold]
 read_slang -D SYNTHESIS --top ht_frozen {gold}
 prep -top ht_frozen
