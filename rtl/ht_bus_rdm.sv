@@ -390,6 +390,9 @@ module ht_bus_rdm
   ) && $stable(
       o_chunk_error
   ));
+
+  // nothing offered or taken in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_rready);
 `endif
 
 endmodule

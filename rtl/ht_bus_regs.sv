@@ -448,6 +448,43 @@ module ht_bus_regs
         && {1'b0, i_ring_rsv} < o_ring_span);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     size_r == '0 && !ring_clear_r |-> rd_r == '0 && i_ring_wr == '0 && i_ring_rsv == '0);
+
+  // nothing offered or taken in reset
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid
+      && !o_axil_rvalid && !o_irq);
+
+  // unmapped offsets answer DECERR, read-only ones SLVERR on a write
+  function automatic logic unmapped(input logic [WORD_ADDR_W-1:0] word_addr);
+    logic [AXIL_ADDR_W-1:0] addr;
+    addr = {word_addr, 2'b00};
+    if (addr >= REG_JOB_BASE && addr < REG_JOB_BASE + 12'h100)
+      return addr == REG_JOB_BASE + 12'(4 * JW_RESERVED);
+    return !(addr inside {REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_DOORBELL,
+        REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_WR, REG_RING_RD, REG_RING_RSV,
+        REG_STAT_PASSES, REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH});
+  endfunction
+
+  function automatic logic read_only(input logic [WORD_ADDR_W-1:0] word_addr);
+    return {word_addr, 2'b00} inside {REG_ID, REG_STATUS, REG_RING_WR, REG_RING_RSV,
+        REG_STAT_PASSES, REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH};
+  endfunction
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && unmapped(
+      awaddr_r
+  ) |-> o_axil_bresp == RESP_DECERR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && read_only(
+      awaddr_r
+  ) |-> o_axil_bresp == RESP_SLVERR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_rvalid |-> o_axil_rresp == (unmapped(
+      araddr_r
+  ) ? RESP_DECERR : RESP_OKAY));
+
+  // a refused write changes no register
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_state_r == WR_EXEC && bresp_nxt != RESP_OKAY |-> !ring_we && !irq_enable_we);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> bresp_nxt == RESP_OKAY);
 `endif
 
 endmodule

@@ -356,6 +356,59 @@ module ht_bus_wrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done |-> $past(
       stats_wr_ptr_r != stats_rd_ptr_r
   ));
+
+  // nothing offered or taken in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready);
+
+  // every burst starts at the ring position of its first record
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> beat_addr_r == i_ring_base + BEAT_ADDR_W'(pos_r));
+
+  // each data burst is as long as its address burst
+  logic [BEATS_W-1:0] w_sent_r;
+  logic [BURST_PTR_W-1:0] w_burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_sent_r  <= '0;
+      w_burst_r <= '0;
+    end else if (o_axi_wvalid && i_axi_wready) begin
+      w_sent_r  <= o_axi_wlast ? '0 : w_sent_r + 1'b1;
+      w_burst_r <= w_burst_r + BURST_PTR_W'(o_axi_wlast);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid |-> o_axi_wlast == (w_sent_r == burst_len_r[w_burst_r[BURST_IDX_W-1:0]] - 1'b1));
+
+  // the write index advances by every record answered, whatever the response
+  logic [  RING_IDX_W:0] wr_sum;
+  logic [RING_IDX_W-1:0] wr_expect_r;
+
+  assign wr_sum = {1'b0, wr_expect_r} + (RING_IDX_W + 1)'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear) wr_expect_r <= '0;
+    else if (b_fire)
+      wr_expect_r <= RING_IDX_W'(wr_sum >= {i_ring_size, 1'b0} ?
+        wr_sum - {i_ring_size, 1'b0} : wr_sum);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_wr == wr_expect_r);
+
+  // a job ends in error when one of its records was an error or got an error response
+  logic [STATS_DEPTH-1:0] rec_err_job_r;
+  logic b_err_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rec_fire && i_rec_last) rec_err_job_r[stats_wr_ptr_r[0]] <= err_acc_r || rec_error;
+    if (!i_rst_n) b_err_seen_r <= 1'b0;
+    else if (o_job_done) b_err_seen_r <= b_fire && b_error;
+    else if (b_fire && b_error) b_err_seen_r <= 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_done |-> o_job_error == (rec_err_job_r[!stats_rd_ptr_r[0]] || b_err_seen_r));
 `endif
 
 endmodule
