@@ -24,7 +24,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --build-jobs $(JOBS) -CFLAGS -O1
 UNITS := frozen pmsort sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit mutants synth bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit mutants formal synth bler crosscheck clean
 
 all: lint elab test
 
@@ -108,6 +108,10 @@ test: pytest sim
 # deliberate test bugs, each applied to a copy of rtl/ and run against its catching test
 mutants: vectors
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# SymbiYosys proofs at reduced sizes and the structural checks of the bus ports
+formal:
+	$(PYTHON) formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 # outside CI
 synth:

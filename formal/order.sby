@@ -1,0 +1,32 @@
+[tasks]
+gate
+records
+reach
+
+[options]
+gate: mode bmc
+gate: depth 10
+records: mode bmc
+records: depth 16
+reach: mode cover
+reach: depth 20
+timeout 240
+
+[engines]
+smtbmc yices
+
+[script]
+gate: read_slang --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
+records: read_slang -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
+reach: read_slang -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
+prep -top fv_order
+memory_map
+opt -fast
+
+[files]
+ht_pkg.sv $HT_FORMAL_PKG
+$HT_ROOT/rtl/ht_ram_sp.sv
+$HT_ROOT/rtl/ht_search_lowest.sv
+$HT_ROOT/rtl/ht_search_ret.sv
+$HT_ROOT/rtl/ht_bus_wrm.sv
+$HT_ROOT/formal/fv_order.sv

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 20
+timeout 240
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top fv_rdm ht_pkg.sv ht_bus_rdm.sv fv_rdm.sv
+prep -top fv_rdm
+
+[files]
+ht_pkg.sv $HT_FORMAL_PKG
+$HT_ROOT/rtl/ht_bus_rdm.sv
+$HT_ROOT/formal/fv_rdm.sv
