@@ -93,6 +93,18 @@ Checks
      - cover
      - 20
      - pass
+   * - ``retire``
+     - ``ht_search_ret``
+     - small
+     - prove, k-induction
+     - 8
+     - pass
+   * - ``retire.reach``
+     - ``ht_search_ret``
+     - small
+     - cover
+     - 30
+     - pass
    * - ``order.gate``
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
@@ -101,7 +113,7 @@ Checks
      - fail, known issue
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. Only ``regs`` is proved for every trace. The read and
+violates a property. Only ``regs`` and ``retire`` are proved for every trace. The read and
 write masters were also run in prove mode, with k-induction (yices) and with
 ``abc pdr``, with and without invariants that tie the harness counters to the
 burst and descriptor state, and no run finished within the 400 seconds it was
@@ -202,9 +214,23 @@ tell job 0 from job 2.
 Job bound
 ---------
 
-No part of the job bound of *Houting-SCL interface* is proved. A bounded
-response of the write master or of retirement needs a trace longer than the
-bound, and the depths reached by the bounded checks above (14 to 20 cycles)
-are shorter than one job at the smallest size. The bound is left to
-simulation, where the testbench watchdog ends every test that runs past its
-limit and the 36-candidate job is timed against its cycle target.
+The job bound of *Houting-SCL interface* is proved only for the share of
+retirement. ``retire`` runs ``ht_search_ret`` alone with the job tables and
+result gate of ``order`` and with no job table refilled while retirement is
+still on it. It proves that once retirement reads a record whose result is in
+the store, the record reaches the output stage within 5 ``CAND_MAX`` cycles
+(40 at the small size). ``retire.reach`` shows a record that spends 12 cycles
+there, so the duplicate compare is exercised. The figure covers the delay of the store read by
+result writes, which have the port first, and a full compare with every
+earlier found record of the job. Induction holds with invariants that bound
+the cycles spent plus the most the record can still take by the results still
+to come and the compare candidates left. The same proof at full size
+(``CAND_MAX`` = 48) did not finish in the time tried and is not part of the
+target.
+
+The rest of the bound is not proved. Fetch, decoding and the write master need
+traces longer than the bounded checks reach, and the write-master induction
+did not finish. It is left to simulation, where the testbench watchdog ends
+every test that runs past its limit and the 36-candidate job is timed against
+its cycle target. The bound of ``retire`` also runs as an assertion in
+``ht_search_ret``, so every simulated record is held to it.

@@ -32,6 +32,8 @@ PROOFS = [
     ("order.gate", "order.sby", "gate", "small"),
     ("order.records", "order.sby", "records", "small"),
     ("order.reach", "order.sby", "reach", "small"),
+    ("retire", "retire.sby", "prove", "small"),
+    ("retire.reach", "retire.sby", "reach", "small"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every
