@@ -363,6 +363,21 @@ module ht_search_ret
       ram_read && state_r == RT_READ |-> written_r[idx_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_read && state_r == RT_CREAD |-> earlier_r[cmp_idx_r] && found_r[cmp_idx_r]);
+
+  // a record whose result is in the store reaches the output stage within 5 CAND_MAX cycles,
+  // its duplicate check included
+  localparam int PREP_MAX = 5 * CAND_MAX;
+
+  localparam int PREP_W = $clog2(PREP_MAX + 1) + 1;
+
+  logic [PREP_W-1:0] prep_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r inside {RT_IDLE, RT_WAIT, RT_OUT}) prep_cycles_r <= '0;
+    else prep_cycles_r <= prep_cycles_r + 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_cycles_r <= PREP_W'(PREP_MAX));
 `endif
 
 endmodule
