@@ -113,11 +113,12 @@ Checks
      - fail, known issue
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. Only ``regs`` and ``retire`` are proved for every trace. The read and
-write masters were also run in prove mode, with k-induction (yices) and with
-``abc pdr``, with and without invariants that tie the harness counters to the
-burst and descriptor state, and no run finished within the 400 seconds it was
-given. The whole target takes about 75 seconds with two jobs.
+violates a property. Only ``regs`` and ``retire`` are proved for every trace.
+The read and write masters were also run in prove mode, with k-induction
+(yices) and with ``abc pdr``, with and without invariants that tie the harness
+counters to the burst and descriptor state, and no run finished in runs of up
+to 400 seconds. The whole target took three and a half minutes with two jobs,
+on a machine shared with other builds.
 
 Structure
 ---------
@@ -218,15 +219,15 @@ The job bound of *Houting-SCL interface* is proved only for the share of
 retirement. ``retire`` runs ``ht_search_ret`` alone with the job tables and
 result gate of ``order`` and with no job table refilled while retirement is
 still on it. It proves that once retirement reads a record whose result is in
-the store, the record reaches the output stage within 5 ``CAND_MAX`` cycles
-(40 at the small size). ``retire.reach`` shows a record that spends 12 cycles
-there, so the duplicate compare is exercised. The figure covers the delay of the store read by
-result writes, which have the port first, and a full compare with every
-earlier found record of the job. Induction holds with invariants that bound
-the cycles spent plus the most the record can still take by the results still
-to come and the compare candidates left. The same proof at full size
-(``CAND_MAX`` = 48) did not finish in the time tried and is not part of the
-target.
+the store, the record reaches the output stage within 5 ``CAND_MAX`` cycles (40
+at the small size). ``retire.reach`` shows a record that spends 12 cycles
+there, so the duplicate compare is exercised. The figure covers the delay of
+the store read by result writes, which have the port first, and a full compare
+with every earlier found record of the job. Induction holds with invariants
+that bound the cycles spent plus the most the record can still take by the
+results still to come and the compare candidates left. The same proof at full
+size (``CAND_MAX`` = 48) did not finish in the time tried and is not part of
+the target.
 
 The rest of the bound is not proved. Fetch, decoding and the write master need
 traces longer than the bounded checks reach, and the write-master induction
