@@ -8,7 +8,8 @@ of the units under proof, states the environment as assumptions and checks the
 properties as immediate assertions with registered copies of the previous
 cycle. Every property also exists as a concurrent assertion at the end of the
 RTL module it concerns, or in the testbench protocol checker, so that it runs
-in Verilator in the normal tests.
+in Verilator in the normal tests. The one exception, the read error flag, is
+noted below.
 
 ``formal/run_formal.py`` writes the package copies, runs the checks two at a
 time and prints one line per check. Every check must end in PASS. A timeout,
@@ -74,6 +75,12 @@ Checks
      - full
      - bmc
      - 20
+     - pass
+   * - ``rdm.reach``
+     - ``ht_bus_rdm``
+     - full
+     - cover
+     - 24
      - pass
    * - ``wrm``
      - ``ht_bus_wrm``
@@ -154,6 +161,9 @@ the reset after the first cycle.
      - rdm, wrm
    * - at most four read bursts between address handshake and last beat
      - rdm
+   * - a chunk carries the read error flag exactly when one of its bytes is in
+       a beat answered SLVERR or DECERR
+     - rdm
    * - every write burst has as many beats as its address asks, ``WLAST`` on
        the last
      - wrm
@@ -176,9 +186,14 @@ the reset after the first cycle.
        index and the interrupt enable unchanged
      - regs
 
-The per-candidate record of a read error (bus-error records for every
-candidate whose CCEs include a byte of the beat) is not covered by a proof.
-It is covered by the top-level bus-error tests against the reference model.
+Read errors are checked on the first request after reset, of one or two CCEs
+from a 16-byte aligned base, in which one beat chosen in reset is answered
+with an error. Every chunk of the request must carry the error flag exactly
+when one of its bytes lies in that beat. ``rdm.reach`` shows a flagged chunk
+that spans two beats (cycle 13) and the last chunk of the request (cycle 19)
+within the depth of ``rdm``. This property has no assertion of its own in the
+RTL. In simulation it is checked through the records, by the top-level
+bus-error tests against the reference model.
 
 Records
 -------

@@ -14,7 +14,10 @@ module fv_rdm
     input logic [AXI_DATA_W-1:0] i_axi_rdata,
     input logic [           1:0] i_axi_rresp,
     input logic                  i_axi_rlast,
-    input logic                  i_axi_rvalid
+    input logic                  i_axi_rvalid,
+
+    // the one beat of the first request answered with an error, taken in reset
+    input logic [3:0] i_err_beat
 );
 
   localparam int READS_W = $clog2(READS_MAX) + 1;
@@ -165,6 +168,71 @@ module fv_rdm
   // at most four bursts in flight
   always_comb begin
     if (i_rst_n) assert (reads_r <= READS_W'(READS_MAX));
+  end
+
+  // read errors: in the first request after reset one beat is answered SLVERR or DECERR, and
+  // exactly the chunks with a byte in that beat carry the error flag
+  localparam int FIRST_CCES_MAX = 2;
+
+  logic first_taken_r;
+  logic [CCE_W-1:0] first_cce_r;
+  logic [FETCH_COUNT_W-1:0] first_count_r;
+  logic [3:0] first_offset_r;
+  logic [3:0] err_beat_r;
+  logic [7:0] beats_seen_r;
+  logic [7:0] chunks_seen_r;
+  logic [7:0] first_beats;
+  logic [7:0] first_chunks;
+  logic first_beat;
+  logic fetch_fire;
+  logic chunk_fire;
+  logic [11:0] chunk_start;
+  logic [11:0] chunk_end;
+  logic [CCE_W-1:0] chunk_rel;
+
+  assign fetch_fire   = i_fetch_valid && fetch_ready;
+  assign chunk_fire   = chunk_valid && i_chunk_ready;
+  assign first_beats  = 8'((12'(first_offset_r) + 12'd81 * 12'(first_count_r) + 12'd15) >> 4);
+  assign first_chunks = 8'(7 * first_count_r);
+  assign first_beat   = first_taken_r && beats_seen_r < first_beats;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_taken_r <= 1'b0;
+      beats_seen_r <= '0;
+      chunks_seen_r <= '0;
+      err_beat_r <= i_err_beat;
+    end else begin
+      if (fetch_fire && !first_taken_r) begin
+        first_taken_r <= 1'b1;
+        first_cce_r <= i_fetch_cce;
+        first_count_r <= i_fetch_count;
+        first_offset_r <= i_fetch_base[3:0] + i_fetch_cce[3:0];
+      end
+      if (r_fire && beats_seen_r != 8'hFF) beats_seen_r <= beats_seen_r + 1'b1;
+      if (chunk_fire && chunks_seen_r != 8'hFF) chunks_seen_r <= chunks_seen_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (fetch_fire && !first_taken_r) assume (i_fetch_count <= FETCH_COUNT_W'(FIRST_CCES_MAX));
+    if (i_rst_n && i_axi_rvalid) begin
+      if (first_beat && beats_seen_r == 8'(err_beat_r))
+        assume (i_axi_rresp[1]);
+        else assume (!i_axi_rresp[1]);
+    end
+  end
+
+  assign chunk_rel   = chunk_cce - first_cce_r;
+  assign chunk_start = 12'(first_offset_r) + 12'd81 * 12'(chunk_rel) + 12'd12 * 12'(chunk_idx);
+  assign chunk_end   = chunk_start + ((chunk_idx == 3'd6) ? 12'd8 : 12'd11);
+
+  always_comb begin
+    if (i_rst_n && chunk_valid && first_taken_r && chunks_seen_r < first_chunks) begin
+      assert (chunk_error == (chunk_start[11:4] <= 8'(err_beat_r) && 8'(err_beat_r) <= chunk_end[11:4]));
+      cover (chunk_error && chunk_start[11:4] != chunk_end[11:4]);
+      cover (!chunk_error && chunks_seen_r == first_chunks - 1'b1);
+    end
   end
 
 endmodule

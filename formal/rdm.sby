@@ -1,6 +1,12 @@
+[tasks]
+bmc
+reach
+
 [options]
-mode bmc
-depth 20
+bmc: mode bmc
+bmc: depth 20
+reach: mode cover
+reach: depth 24
 timeout 240
 
 [engines]

@@ -27,7 +27,8 @@ PACKAGES = {
 # name, sby file, task, package
 PROOFS = [
     ("regs", "regs.sby", None, "full"),
-    ("rdm", "rdm.sby", None, "full"),
+    ("rdm", "rdm.sby", "bmc", "full"),
+    ("rdm.reach", "rdm.sby", "reach", "full"),
     ("wrm", "wrm.sby", None, "full"),
     ("order.gate", "order.sby", "gate", "small"),
     ("order.records", "order.sby", "records", "small"),
