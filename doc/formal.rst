@@ -124,8 +124,8 @@ violates a property. Only ``regs`` and ``retire`` are proved for every trace.
 The read and write masters were also run in prove mode, with k-induction
 (yices) and with ``abc pdr``, with and without invariants that tie the harness
 counters to the burst and descriptor state, and no run finished in runs of up
-to 400 seconds. The whole target took three and a half minutes with two jobs,
-on a machine shared with other builds.
+to 400 seconds. The whole target took two minutes and twenty seconds with two
+jobs, on a machine shared with other builds.
 
 Structure
 ---------
