@@ -57,13 +57,14 @@ module fv_order
     if (!i_rst_n) assume (i_ring_size != '0 && i_ring_size <= RING_IDX_W'(RING_SIZE_MAX));
   end
 
-  // job tables: filled in turn, busy until every result of the job has been given
+  // job tables: filled in turn, busy until the last record of the job has retired
   logic [1:0] busy_r;
   logic [1:0][COUNT_W-1:0] count_r;
   logic [1:0][CAND_MAX-1:0] given_r;
   logic fill_r;
   logic ret_open;
   logic ret_tag;
+  logic ret_retired;
 
   always_comb begin
     if (i_job_start) begin
@@ -83,11 +84,8 @@ module fv_order
       given_r <= '0;
       fill_r  <= 1'b0;
     end else begin
-      if (i_res_valid) begin
-        given_r[ret_tag][i_res_cand] <= 1'b1;
-        if ((given_r[ret_tag] | (CAND_MAX'(1) << i_res_cand)) == CAND_MAX'((1 << count_r[ret_tag]) - 1))
-          busy_r[ret_tag] <= 1'b0;
-      end
+      if (i_res_valid) given_r[ret_tag][i_res_cand] <= 1'b1;
+      if (ret_retired) busy_r[ret_tag] <= 1'b0;
       if (i_job_start) begin
         busy_r[fill_r] <= 1'b1;
         given_r[fill_r] <= '0;
@@ -142,6 +140,7 @@ module fv_order
       .i_res_depth   ('0),
       .o_open        (ret_open),
       .o_tag         (ret_tag),
+      .o_retired     (ret_retired),
       .o_rec_valid   (rec_valid),
       .i_rec_ready   (rec_ready),
       .o_rec         (rec),

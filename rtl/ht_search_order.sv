@@ -24,6 +24,10 @@ module ht_search_order
     input logic i_res_done,
     input logic i_res_tag,
 
+    // the last record of the job being retired has left, its table is free
+    input logic i_retired,
+    input logic i_retired_tag,
+
     // candidates in window order
     output logic                o_cand_valid,
     input  logic                i_cand_ready,
@@ -54,12 +58,10 @@ module ht_search_order
   endfunction
 
   // job tables
-  entry_t entry_r[2][CAND_MAX];
-  job_hdr_t [1:0] hdr_r;
+  entry_t entry[2][CAND_MAX];
+  job_hdr_t [1:0] hdr;
   logic [1:0][CAND_MAX-1:0] pend_r;
   logic [1:0][CAND_MAX-1:0] pend_nxt;
-  logic [1:0][COUNT_W-1:0] left_r;
-  logic [1:0][COUNT_W-1:0] left_nxt;
   logic [1:0] busy_r;
   logic [1:0] busy_nxt;
   logic [1:0] picking_r;
@@ -144,16 +146,48 @@ module ht_search_order
   logic [LEVEL_IDX_W-1:0] out_level_idx_r;
   logic [CCE_W-1:0] out_last_cce_r;
 
-  // candidate words and header
-  always_ff @(posedge i_clk) begin
-    if (i_cand_valid) begin
-      entry_r[fill_r][i_cand_idx] <= '{
+  // candidate words and header, clocked only while their table is filled
+  for (genvar t = 0; t < 2; t++) begin : g_table
+    logic word_en;
+    logic header_en;
+    logic word_clk;
+    logic header_clk;
+    entry_t word_r[CAND_MAX];
+    job_hdr_t header_r;
+
+    assign word_en   = i_cand_valid && fill_r == 1'(t);
+    assign header_en = i_job_start && fill_r == 1'(t);
+
+    ht_clkgate #(
+        .FLOPS(CAND_MAX * $bits(entry_t))
+    ) u_word_gate (
+        .i_clk (i_clk),
+        .i_en  (word_en),
+        .o_gclk(word_clk)
+    );
+
+    ht_clkgate #(
+        .FLOPS($bits(job_hdr_t))
+    ) u_header_gate (
+        .i_clk (i_clk),
+        .i_en  (header_en),
+        .o_gclk(header_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word_r[i_cand_idx] <= '{
           a: i_cand_word.a,
           level: i_cand_word.level,
           first_cce: i_cand_word.first_cce
       };
     end
-    if (i_job_start) hdr_r[fill_r] <= i_job_hdr;
+
+    always_ff @(posedge header_clk) begin
+      header_r <= i_job_hdr;
+    end
+
+    assign entry[t] = word_r;
+    assign hdr[t]   = header_r;
   end
 
   always_comb begin
@@ -165,7 +199,6 @@ module ht_search_order
   // table state
   always_comb begin
     pend_nxt = pend_r;
-    left_nxt = left_r;
     busy_nxt = busy_r;
     picking_nxt = picking_r;
     fresh_nxt = fresh_r;
@@ -181,14 +214,12 @@ module ht_search_order
       pick_nxt = !pick_r;
     end
 
-    if (i_res_done) begin
-      left_nxt[i_res_tag] = left_r[i_res_tag] - 1'b1;
-      if (left_r[i_res_tag] == COUNT_W'(1)) busy_nxt[i_res_tag] = 1'b0;
-    end
+    // A table stays with its job until the last record retires, because a result of the job that
+    // refills it would otherwise pass the retirement gate of the job still being retired.
+    if (i_retired) busy_nxt[i_retired_tag] = 1'b0;
 
     if (i_job_start) begin
       pend_nxt[fill_r] = count_mask;
-      left_nxt[fill_r] = i_job_hdr.cand_count;
       busy_nxt[fill_r] = 1'b1;
       picking_nxt[fill_r] = 1'b1;
       fresh_nxt[fill_r] = 1'b1;
@@ -198,7 +229,6 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r <= '0;
-      left_r <= '0;
       busy_r <= '0;
       picking_r <= '0;
       fresh_r <= '0;
@@ -207,7 +237,6 @@ module ht_search_order
       job_req_r <= 1'b0;
     end else begin
       pend_r <= pend_nxt;
-      left_r <= left_nxt;
       busy_r <= busy_nxt;
       picking_r <= picking_nxt;
       fresh_r <= fresh_nxt;
@@ -218,18 +247,18 @@ module ht_search_order
   end
 
   assign o_job_req = job_req_r;
-  assign o_hdr = hdr_r;
+  assign o_hdr = hdr;
   assign o_tab_busy = busy_r;
 
   always_comb begin
-    for (int t = 0; t < 2; t++) o_tab_count[t] = hdr_r[t].cand_count;
+    for (int t = 0; t < 2; t++) o_tab_count[t] = hdr[t].cand_count;
   end
 
   // lowest occupied window, one cycle behind the pending set
   always_comb begin
     pend_pick = pend_r[pick_r];
     for (int i = 0; i < CAND_MAX; i++) begin
-      window[i] = entry_r[pick_r][i].first_cce[CCE_W-1-:WINDOW_W];
+      window[i] = entry[pick_r][i].first_cce[CCE_W-1-:WINDOW_W];
     end
     for (int w = 0; w < WINDOWS; w++) begin
       for (int i = 0; i < CAND_MAX; i++) begin
@@ -303,7 +332,7 @@ module ht_search_order
       s2_tag_r   <= s1_tag_r;
       s2_first_r <= s1_first_r;
       s2_idx_r   <= s1_idx_r;
-      s2_entry_r <= entry_r[s1_tag_r][s1_idx_r];
+      s2_entry_r <= entry[s1_tag_r][s1_idx_r];
     end
   end
 
@@ -448,8 +477,7 @@ module ht_search_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_req |-> !busy_r[fill_r]);
 
   // results only for a running job
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_done |-> busy_r[i_res_tag] && left_r[i_res_tag] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_done |-> busy_r[i_res_tag]);
 
   // picks never go back to a lower window within a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
