@@ -26,10 +26,7 @@ module ht_sclcore
     output logic        [      ROLE_W-1:0]             o_role_idx,
     input  logic        [            15:0][ROLE_W-1:0] i_roles,
     output logic        [      NODE_W-1:0]             o_node_idx,
-    // node decoders are not built yet, so the class is not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  node_class_e                                i_node_class,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [       CRC_W-1:0]             i_crc_init,
 
     // sorter
@@ -71,43 +68,16 @@ module ht_sclcore
     input logic [     3:0] i_pe_gate_en
 );
 
-
   localparam int END_DELAY = 3;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(3);
-  localparam int LINE_LO_W = 16;
-  localparam int LINE_HI_W = 10;
-  localparam int LINE_FRAC_W = 8;
-  localparam int MIN_LEVEL1 = LIST / 2;
-  localparam int MIN_LEVEL2 = LIST / 4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
     S_RUN,
     S_FINAL,
+    S_ABORT,
     S_RESULT
   } state_e;
-
-  typedef logic [7:0] stage_base_t[2**STAGE_W];
-
-  function automatic stage_base_t stage_bases();
-    stage_base_t bases;
-    for (int k = 0; k < 2 ** STAGE_W; k++) bases[k] = 8'(chunk_base(k));
-    return bases;
-  endfunction
-
-  localparam stage_base_t CHUNK_BASE = stage_bases();
-
-  // two's complement to sign and magnitude
-  function automatic logic [LLR_W-1:0] to_sign_mag(input logic [LLR_W-1:0] x);
-    logic [LLR_W-2:0] mag;
-    mag = x[LLR_W-1] ? (~x[LLR_W-2:0] + 1'b1) : x[LLR_W-2:0];
-    if (x[LLR_W-1] && mag == '0) mag = '1;
-    return {x[LLR_W-1], mag};
-  endfunction
-
-  function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
-    return (b < a) ? b : a;
-  endfunction
 
   // pass control
   state_e state_r;
@@ -124,71 +94,78 @@ module ht_sclcore
   logic [LIST-1:0] lane_on;
   logic [N_LOG_W-1:0] n_log;
   logic pass_go;
-  logic fork_go;
-  logic abort_go;
   logic final_go;
-  logic fork_answer;
+
+  // answers of the crc unit
+  logic answer;
+  logic answer_inner;
+  logic answer_unit;
+  logic answer_go;
+  logic abort_go;
+  logic bit_go;
+  logic copy_go;
+  logic resume;
 
   // sequencer
   logic step_valid;
   logic step_wait;
   logic step_go;
   step_t step;
-  logic step_chan;
 
-  // pointer table, entry s - 1 names the copy that holds stage s
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_r;
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_from;
-  logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_nxt;
-  logic [LIST-1:0][LIST_W-1:0] step_copy;
-
-  // read stage
-  logic p1_valid_r;
-  step_t p1_step_r;
-  logic p1_chan_r;
-  logic [RD_SRC_W-1:0] p1_rd_src_r;
-  logic [LIST-1:0][LIST_W-1:0] p1_copy_r;
-  logic [PE_GROUPS-1:0] p1_groups_r;
-  logic [1:0][PE-1:0][LLR_W-1:0] ch_llr;
-  logic [PE-1:0][LLR_W-1:0] ch_a;
-  logic [PE-1:0][LLR_W-1:0] ch_b;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_a;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_b;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_a;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_b;
-
-  // compute stage
-  logic p2_valid_r;
-  step_op_e p2_op_r;
-  logic p2_leaf_r;
-  logic p2_frozen_r;
-  logic p2_last_r;
-  logic [SUM_SRC_W-1:0] p2_sum_src_r;
-  logic [WR_ROWS-1:0] p2_wr_row_r;
+  // tree datapath
+  logic leaf_valid;
+  logic leaf_frozen;
+  logic leaf_last;
+  logic [ROLE_W-1:0] leaf_role;
   logic [LIST-1:0][LLR_W-1:0] leaf_llr;
-  logic leaf_p2;
-  logic frozen_dec;
+  logic node_read;
+  logic sum_valid;
+  logic sum_first;
+  logic sum_end;
+  logic sum_done;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic [A_MAX-1:0] final_payload;
 
-  // decisions
-  logic [LEAF_W-1:0] dec_leaf_r;
-  logic [ROLE_W-1:0] dec_role_r;
-  logic [NMAX_LOG-1:0] sums_touch;
-  logic [NMAX_LOG-1:0] sums_clear;
-  logic [SUM_W-1:0] sums_mask;
-  logic [A_MAX-1:0] pay_onehot;
-  logic [A_MAX-1:0] a_mask;
-  logic [LIST-1:0][SUM_W-1:0] sums;
-  logic [LIST-1:0][SUM_W-1:0] sums_from;
-  logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
-  logic [LIST-1:0][A_MAX-1:0] payload;
-  logic [LIST-1:0][A_MAX-1:0] pay_from;
-  logic [LIST-1:0] dec_bit;
+  // node decoded whole, described by the sequencer from its read step on
+  node_class_e node_class;
+  logic [STAGE_W-1:0] node_log;
+  logic [LEAF_W-1:0] node_first;
+  logic [LEAF_W-1:0] node_last;
+  logic node_final;
+  logic [NODE_BITS_MAX-1:0][ROLE_W-1:0] node_roles;
+  logic [NODE_BITS_W-1:0] node_count;
+  logic node_busy_r;
+  logic node_rate0;
+  logic node_ranked;
+  logic [STAGE_W-1:0] check_log;
+
+  // rate-1 and spc nodes
+  logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] node_llr;
+  logic load_req;
+  logic load_go;
+  logic load_wait_r;
+  logic inner_r;
+  logic batch_r;
+  logic node_upd_valid;
+  logic node_upd_fork;
+  logic [LIST-1:0][PM_W-1:0] node_pen0;
+  logic [LIST-1:0][PM_W-1:0] node_pen1;
+  logic node_done;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] node_beta;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] node_info;
+  logic [NODE_BITS_W-1:0] node_bits_count;
+  logic bits_valid_r;
+  logic [NODE_BITS_W-1:0] bits_count_r;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
 
   // sorter and crc interface
   logic upd_valid_r;
   logic upd_fork_r;
-  logic [LIST-1:0][LLR_W-2:0] pen0_r;
-  logic [LIST-1:0][LLR_W-2:0] pen1_r;
+  logic upd_info_r;
+  logic upd_check_r;
+  logic [LIST-1:0][PM_W-1:0] pen0_r;
+  logic [LIST-1:0][PM_W-1:0] pen1_r;
   logic [ROLE_W-1:0] upd_role_r;
   logic fork_wait_r;
   logic fork_last_r;
@@ -197,43 +174,39 @@ module ht_sclcore
   logic [K_W-1:0] depth_r;
   logic result_valid_r;
   pass_result_t result_r;
+  logic [PM_W-1:0] abort_metric_r;
+  logic [K_W-1:0] abort_depth_r;
 
-  // metric line check
+  // metric line
   logic plain_seen_r;
   logic chk_in;
-  logic [K_W-1:0] chk_in_depth;
-  logic [LIST-1:0][PM_W-1:0] chk_in_pm;
-  logic chk1_valid_r;
-  logic [K_W-1:0] chk1_depth_r;
-  logic [MIN_LEVEL1-1:0][PM_W-1:0] chk1_min_r;
-  logic chk2_valid_r;
-  logic [K_W-1:0] chk2_depth_r;
-  logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [LINE_LO_W-1:0] chk2_line_lo_r;
-  logic chk3_valid_r;
-  logic [K_W-1:0] chk3_depth_r;
-  logic [PM_W-1:0] chk3_metric_r;
-  logic chk3_cross_r;
-  logic [LINE_LO_W-1:0] line_lo_r;
-  logic line_carry_r;
-  logic [LINE_HI_W-1:0] line_hi_r;
-  logic [LINE_LO_W:0] line_lo_sum;
-  logic [PM_W-1:0] line_bound;
-  logic line_bound_over;
+  logic line_busy;
+  logic line_done_check;
+  logic line_in_line;
   logic line_go;
-  logic line_hit_r;
+  logic line_hit;
+  logic [PM_W-1:0] line_metric;
+  logic [K_W-1:0] line_depth;
   logic line_stop;
   logic line_done;
-  logic [PM_W-1:0] line_metric_r;
-  logic [K_W-1:0] line_depth_r;
 
   assign n_log = cfg_r.code.n_log;
   assign lane_on = active_r & live_r;
   assign pass_go = i_pass_valid && pass_ready_r;
-  assign fork_answer = (state_r == S_RUN) && i_upd_valid;
-  assign fork_go = fork_answer && !i_abort && !line_stop;
-  assign abort_go = fork_answer && i_abort && !line_stop;
   assign final_go = (state_r == S_FINAL) && i_final_valid;
+
+  // An answer ends a leaf fork, a repetition node or the bits of a rate-1 or spc node, or it
+  // answers a fork inside such a node, which copies paths and is neither checked nor aborted.
+  assign answer = (state_r == S_RUN) && i_upd_valid;
+  assign answer_inner = answer && inner_r;
+  assign answer_unit = answer && !inner_r;
+  assign answer_go = answer_unit && !i_abort && !line_stop;
+  assign abort_go = answer_unit && i_abort && !line_stop;
+  assign bit_go = answer_go && !batch_r;
+  assign copy_go = bit_go || (answer_inner && !line_stop);
+
+  assign node_rate0 = node_busy_r && node_class == NODE_RATE0;
+  assign node_ranked = node_class == NODE_RATE1 || node_class == NODE_SPC;
 
   // pass state
   always_ff @(posedge i_clk) begin
@@ -262,13 +235,18 @@ module ht_sclcore
           end
         end
         S_RUN: begin
-          if (abort_go || line_done) state_r <= S_RESULT;
-          else if ((fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop))
+          if (line_done) state_r <= S_RESULT;
+          else if (abort_go) state_r <= S_ABORT;
+          else if ((answer_go && (node_busy_r ? node_final : fork_last_r))
+              || (end_cnt_r == 2'd1 && !line_stop))
             state_r <= S_FINAL;
-          if (fork_go) live_r <= i_live;
+          if (answer_go || answer_inner) live_r <= i_live;
         end
         S_FINAL: begin
           if (i_final_valid) state_r <= S_RESULT;
+        end
+        S_ABORT: begin
+          if (line_done_check) state_r <= S_RESULT;
         end
         S_RESULT: begin
           if (i_result_ready) begin
@@ -291,189 +269,153 @@ module ht_sclcore
       .i_frz_bits  (i_frz_bits),
       .o_role_idx  (o_role_idx),
       .i_roles     (i_roles),
+      .o_node_idx  (o_node_idx),
+      .i_node_class(i_node_class),
       .o_step_valid(step_valid),
       .o_step_wait (step_wait),
       .o_step      (step),
-      .i_step_go   (step_go)
+      .i_step_go   (step_go),
+      .o_node_class(node_class),
+      .o_node_log  (node_log),
+      .o_node_first(node_first),
+      .o_node_last (node_last),
+      .o_node_final(node_final),
+      .o_node_roles(node_roles),
+      .o_node_count(node_count)
   );
 
-  // issue stage: the step leaves when a fork it waits for is answered
-  assign step_go   = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || fork_go);
-  assign step_chan = (step.stage == STAGE_W'(n_log));
+  // issue stage: a step held behind a leaf or node leaves once that is decided
+  assign resume  = answer_go || (upd_valid_r && upd_check_r && node_rate0);
+  assign step_go = (state_r == S_RUN) && step_valid && !line_stop && (!step_wait || resume);
 
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      ptr_from[l]  = fork_go ? ptr_r[i_upd_parent[l]] : ptr_r[l];
-      step_copy[l] = '0;
-      for (int s = 0; s < MEM_STAGES; s++) begin
-        // a step at stage k writes stage k - 1 of every lane's own copy
-        ptr_nxt[l][s] = (step_go && step.stage == STAGE_W'(s + 2)) ? LIST_W'(l) : ptr_from[l][s];
-        if (step.stage == STAGE_W'(s + 1)) step_copy[l] = ptr_from[l][s];
-      end
-    end
+  // node in progress, from its read step until it is decided
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) node_busy_r <= 1'b0;
+    else if (pass_go) node_busy_r <= 1'b0;
+    else if (step_go && step.node) node_busy_r <= 1'b1;
+    else if (resume) node_busy_r <= 1'b0;
   end
+
+  // leaves in the next check, a frozen leaf whose update is in flight coming before any node
+  assign check_log = (node_busy_r && !(upd_valid_r && upd_check_r && !node_rate0)) ? node_log : '0;
+
+  ht_sclpath u_path (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (pass_go),
+      .i_run         (state_r == S_RUN),
+      .i_n_log       (n_log),
+      .i_bank        (cfg_r.bank),
+      .i_a           (cfg_r.code.a),
+      .i_active      (active_r),
+      .i_lane_on     (lane_on),
+      .i_step_valid  (step_valid),
+      .i_step_go     (step_go),
+      .i_step        (step),
+      .i_node_busy   (node_busy_r),
+      .i_node_class  (node_class),
+      .i_node_log    (node_log),
+      .i_node_first  (node_first),
+      .i_node_last   (node_last),
+      .i_node_roles  (node_roles),
+      .i_node_count  (node_count),
+      .o_ch_rd_en    (o_ch_rd_en),
+      .o_ch_rd_bank  (o_ch_rd_bank),
+      .o_ch_rd_row   (o_ch_rd_row),
+      .i_ch_rd_data  (i_ch_rd_data),
+      .o_leaf_valid  (leaf_valid),
+      .o_leaf_frozen (leaf_frozen),
+      .o_leaf_last   (leaf_last),
+      .o_leaf_role   (leaf_role),
+      .o_leaf_llr    (leaf_llr),
+      .o_node_read   (node_read),
+      .o_node_llr    (node_llr),
+      .o_sum_valid   (sum_valid),
+      .o_sum_first   (sum_first),
+      .o_sum_end     (sum_end),
+      .o_sum_neg     (sum_neg),
+      .o_sum_pos     (sum_pos),
+      .i_copy        (copy_go),
+      .i_parent      (i_upd_parent),
+      .i_bit_valid   (bit_go),
+      .i_bit         (i_upd_bit),
+      .i_zero        (upd_valid_r && upd_check_r && node_rate0),
+      .i_node_done   (node_done),
+      .i_node_beta   (node_beta),
+      .i_node_info   (node_info),
+      .i_final_lane  (i_final_lane),
+      .o_payload     (final_payload),
+      .i_lane_gate_en(i_lane_gate_en),
+      .i_pe_gate_en  (i_pe_gate_en)
+  );
+
+  assign sum_done = sum_valid && sum_end;
+
+
+  // rate-1 and spc nodes start once no earlier check can still stop the pass
+  assign load_req = (node_read && node_ranked) || load_wait_r;
+  assign load_go = load_req && (state_r == S_RUN) && !line_stop && !line_busy && !plain_seen_r
+      && !(upd_valid_r && upd_check_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r <= '0;
+      load_wait_r <= 1'b0;
+      inner_r <= 1'b0;
+      batch_r <= 1'b0;
+      bits_valid_r <= 1'b0;
+      bits_count_r <= '0;
+      bits_r <= '0;
     end else if (pass_go) begin
-      for (int l = 0; l < LIST; l++) begin
-        for (int s = 0; s < MEM_STAGES; s++) ptr_r[l][s] <= LIST_W'(l);
-      end
-    end else if (fork_go || step_go) begin
-      for (int l = 0; l < LIST; l++) begin
-        if (active_r[l]) ptr_r[l] <= ptr_nxt[l];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_valid_r  <= 1'b0;
-      p1_step_r   <= '0;
-      p1_chan_r   <= 1'b0;
-      p1_rd_src_r <= '0;
-      p1_copy_r   <= '0;
-      p1_groups_r <= '0;
+      load_wait_r <= 1'b0;
+      inner_r <= 1'b0;
+      batch_r <= 1'b0;
+      bits_valid_r <= 1'b0;
     end else begin
-      p1_valid_r <= step_go;
-      if (step_go) begin
-        p1_step_r   <= step;
-        p1_chan_r   <= step_chan;
-        p1_rd_src_r <= step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[step.stage] + 8'(step.chunk));
-        for (int l = 0; l < LIST; l++) begin
-          p1_copy_r[l] <= step_chan ? '0 : step_copy[l];
-        end
-        for (int grp = 0; grp < PE_GROUPS; grp++) begin
-          p1_groups_r[grp] <= (32'd1 << (step.stage - STAGE_W'(1))) > 32'(PE_GROUP * grp);
-        end
+      load_wait_r  <= load_req && !load_go;
+      bits_valid_r <= node_done;
+      if (node_done) begin
+        bits_count_r <= node_bits_count;
+        bits_r <= node_info;
       end
+
+      if (load_go) inner_r <= 1'b1;
+      else if (node_done) inner_r <= 1'b0;
+
+      if (node_done) batch_r <= 1'b1;
+      else if (answer_unit) batch_r <= 1'b0;
     end
   end
 
-  // channel bank, two rows a cycle
-  assign o_ch_rd_en = (state_r == S_RUN) && step_valid && step_chan;
-  assign o_ch_rd_bank = cfg_r.bank;
-  assign o_ch_rd_row[0] = BANK_ROW_W'(step.chunk);
-  assign o_ch_rd_row[1] = (n_log > N_LOG_W'(PE_LOG))
-      ? BANK_ROW_W'(step.chunk) + BANK_ROW_W'(1 << (n_log - N_LOG_W'(PE_LOG + 1))) : '0;
+  ht_sclnode u_node (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (load_go),
+      .i_class      (node_class),
+      .i_size_log   (node_log[2:0]),
+      .i_list8      (cfg_r.list8),
+      .i_lane_on    (lane_on),
+      .i_llr        (node_llr),
+      .o_upd_valid  (node_upd_valid),
+      .o_upd_fork   (node_upd_fork),
+      .o_upd_pen0   (node_pen0),
+      .o_upd_pen1   (node_pen1),
+      .i_fork_valid (answer_inner),
+      .i_fork_parent(i_upd_parent),
+      .i_fork_bit   (i_upd_bit),
+      .i_fork_live  (i_live),
+      .o_done       (node_done),
+      .o_beta       (node_beta),
+      .o_info       (node_info),
+      .o_info_count (node_bits_count)
+  );
 
-  // read stage: channel or the copy named by the pointer table
-  always_comb begin
-    for (int r = 0; r < 2; r++) begin
-      for (int i = 0; i < PE; i++) ch_llr[r][i] = to_sign_mag(i_ch_rd_data[r][i]);
-    end
-    ch_a = ch_llr[0];
-    ch_b = ch_llr[1];
-    for (int n = N_LOG_MIN; n <= PE_LOG; n++) begin
-      if (n_log == N_LOG_W'(n)) begin
-        ch_b = '0;
-        for (int i = 0; i < 2 ** (n - 1); i++) ch_b[i] = ch_llr[0][2**(n-1)+i];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      opd_a[l] = p1_chan_r ? ch_a : copy_a[p1_copy_r[l]];
-      opd_b[l] = p1_chan_r ? ch_b : copy_b[p1_copy_r[l]];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_valid_r <= 1'b0;
-      p2_op_r <= OP_F;
-      p2_leaf_r <= 1'b0;
-      p2_frozen_r <= 1'b0;
-      p2_last_r <= 1'b0;
-      p2_sum_src_r <= '0;
-      p2_wr_row_r <= '0;
-      dec_leaf_r <= '0;
-      dec_role_r <= '0;
-    end else begin
-      p2_valid_r <= p1_valid_r;
-      if (p1_valid_r) begin
-        p2_op_r <= p1_step_r.op;
-        p2_leaf_r <= p1_step_r.stage == STAGE_W'(1);
-        p2_frozen_r <= p1_step_r.frozen;
-        p2_last_r <= p1_step_r.last;
-        p2_sum_src_r <= SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
-        p2_wr_row_r <= (p1_step_r.stage > STAGE_W'(1))
-            ? WR_ROWS'(1) << (CHUNK_BASE[p1_step_r.stage] - 8'd1 + 8'(p1_step_r.chunk)) : '0;
-        if (p1_step_r.stage == STAGE_W'(1)) begin
-          dec_leaf_r <= p1_step_r.leaf;
-          dec_role_r <= p1_step_r.role;
-        end
-      end
-    end
-  end
-
-  // leaf decisions and partial-sum masks
-  assign leaf_p2 = p2_valid_r && p2_leaf_r;
-  assign frozen_dec = leaf_p2 && p2_frozen_r;
-
-  always_comb begin
-    for (int s = 0; s < NMAX_LOG; s++) begin
-      sums_touch[s] = !dec_leaf_r[s];
-      sums_clear[s] = (dec_leaf_r & LEAF_W'((1 << s) - 1)) == '0;
-      for (int j = 0; j < 2 ** s; j++) begin
-        sums_mask[2**s-1+j] = (dec_leaf_r & LEAF_W'(j)) == LEAF_W'(j);
-      end
-    end
-    for (int j = 0; j < A_MAX; j++) begin
-      pay_onehot[j] = (dec_role_r == ROLE_W'(j)) && (ROLE_W'(j) < ROLE_W'(cfg_r.code.a));
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      sums_from[l] = fork_go ? sums[i_upd_parent[l]] : sums[l];
-      pay_from[l]  = payload[i_upd_parent[l]];
-      dec_bit[l]   = fork_go && i_upd_bit[l];
-      for (int s = 0; s < NMAX_LOG; s++) begin
-        sums_we[l][s] = sums_touch[s]
-            && ((fork_go && active_r[l]) || (frozen_dec && lane_on[l] && sums_clear[s]));
-      end
-    end
-  end
-
-  for (genvar l = 0; l < LIST; l++) begin : g_lane
-    ht_scllane u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_gate_en   (i_lane_gate_en[l]),
-        .i_pe_gate_en(i_pe_gate_en),
-        .i_rd_src    (p1_rd_src_r),
-        .o_copy_a    (copy_a[l]),
-        .o_copy_b    (copy_b[l]),
-        .i_opd_en    (p1_valid_r && lane_on[l]),
-        .i_opd_groups(p1_groups_r),
-        .i_opd_a     (opd_a[l]),
-        .i_opd_b     (opd_b[l]),
-        .i_op        (p2_op_r),
-        .i_sum_src   (p2_sum_src_r),
-        .i_wr_en     (p2_valid_r && lane_on[l]),
-        .i_wr_row    (p2_wr_row_r),
-        .o_leaf      (leaf_llr[l]),
-        .i_sums_we   (sums_we[l]),
-        .i_sums_from (sums_from[l]),
-        .i_sums_mask (sums_mask),
-        .i_sums_clear(sums_clear),
-        .i_bit       (dec_bit[l]),
-        .o_sums      (sums[l]),
-        .i_pay_we    (fork_go && active_r[l]),
-        .i_pay_from  (pay_from[l]),
-        .i_pay_onehot(pay_onehot),
-        .o_payload   (payload[l])
-    );
-  end
-
-  // leaf updates to the sorter
+  // updates to the sorter: a leaf, a node once its last chunk is summed, or a node's own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
       upd_fork_r <= 1'b0;
+      upd_info_r <= 1'b0;
+      upd_check_r <= 1'b0;
       pen0_r <= '0;
       pen1_r <= '0;
       upd_role_r <= '0;
@@ -483,162 +425,126 @@ module ht_sclcore
       end_r <= 1'b0;
       depth_r <= '0;
     end else begin
-      upd_valid_r <= leaf_p2 && !line_stop;
-      if (leaf_p2) begin
-        upd_fork_r <= !p2_frozen_r;
-        upd_role_r <= dec_role_r;
+      upd_valid_r <= (leaf_valid || sum_done || node_upd_valid) && (state_r == S_RUN) && !line_stop;
+      if (leaf_valid) begin
+        upd_fork_r  <= !leaf_frozen;
+        upd_info_r  <= !leaf_frozen;
+        upd_check_r <= leaf_frozen;
+        upd_role_r  <= leaf_role;
         for (int l = 0; l < LIST; l++) begin
-          pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? leaf_llr[l][LLR_W-2:0] : '0;
-          pen1_r[l] <= (lane_on[l] && !p2_frozen_r && !leaf_llr[l][LLR_W-1])
-              ? leaf_llr[l][LLR_W-2:0] : '0;
+          pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
+          pen1_r[l] <= (lane_on[l] && !leaf_frozen && !leaf_llr[l][LLR_W-1])
+              ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
         end
-        fork_last_r <= p2_last_r;
+        fork_last_r <= leaf_last;
+      end else if (node_upd_valid) begin
+        upd_fork_r <= node_upd_fork;
+        upd_info_r <= 1'b0;
+        upd_check_r <= 1'b0;
+        pen0_r <= node_pen0;
+        pen1_r <= node_pen1;
+      end else if (sum_valid) begin
+        upd_fork_r  <= node_class == NODE_REP;
+        upd_info_r  <= node_class == NODE_REP;
+        upd_check_r <= node_class == NODE_RATE0;
+        upd_role_r  <= node_roles[0];
+        for (int l = 0; l < LIST; l++) begin
+          pen0_r[l] <= !lane_on[l] ? '0 : (sum_first ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
+          pen1_r[l] <= (!lane_on[l] || node_class != NODE_REP) ? '0
+              : (sum_first ? '0 : pen1_r[l]) + PM_W'(sum_pos[l]);
+        end
       end
 
-      if (upd_valid_r && upd_fork_r) fork_wait_r <= 1'b1;
+      if ((upd_valid_r && upd_fork_r) || bits_valid_r) fork_wait_r <= 1'b1;
       else if (i_upd_valid) fork_wait_r <= 1'b0;
 
-      if (frozen_dec && p2_last_r && !line_stop) end_cnt_r <= 2'(END_DELAY);
+      if (((leaf_valid && leaf_frozen && leaf_last)
+          || (sum_done && node_class == NODE_RATE0 && node_final))
+          && (state_r == S_RUN) && !line_stop)
+        end_cnt_r <= 2'(END_DELAY);
       else if (end_cnt_r != '0) end_cnt_r <= end_cnt_r - 2'd1;
-      end_r <= (fork_go && fork_last_r) || (end_cnt_r == 2'd1 && !line_stop);
+      end_r <= (answer_go && (node_busy_r ? node_final : fork_last_r))
+          || (end_cnt_r == 2'd1 && !line_stop);
 
       if (pass_go) depth_r <= '0;
-      else if (fork_go) depth_r <= i_depth;
+      else if (answer_go) depth_r <= i_depth;
     end
   end
 
-  // metric line, one check per leaf once its update shows on i_pm
-  assign chk_in = (state_r == S_RUN) && (plain_seen_r || (fork_answer && !i_abort));
-  assign chk_in_depth = plain_seen_r ? depth_r : i_depth;
-  always_comb begin
-    for (int l = 0; l < LIST; l++) chk_in_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
-  end
-
-  // 256 o + i s, the carry reaches the upper part one cycle after the add
-  assign line_lo_sum = {1'b0, line_lo_r} + {1'b0, cfg_r.line.slope};
-  assign line_bound = {
-    line_hi_r[LINE_LO_W-LINE_FRAC_W-1:0], chk2_line_lo_r[LINE_LO_W-1:LINE_FRAC_W]
-  };
-  assign line_bound_over = |line_hi_r[LINE_HI_W-1:LINE_LO_W-LINE_FRAC_W];
+  // metric line, one check at the end of every leaf and node once its metrics show
+  assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer_unit);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_lo_r <= '0;
-      line_carry_r <= 1'b0;
-      line_hi_r <= '0;
-    end else if (pass_go) begin
-      line_lo_r <= {i_pass_cfg.line.offset[LINE_FRAC_W-1:0], LINE_FRAC_W'(0)};
-      line_carry_r <= 1'b0;
-      line_hi_r <= LINE_HI_W'(i_pass_cfg.line.offset[PM_W-1:LINE_FRAC_W]);
-    end else begin
-      if (chk_in) line_lo_r <= line_lo_sum[LINE_LO_W-1:0];
-      line_carry_r <= chk_in && line_lo_sum[LINE_LO_W];
-      line_hi_r <= line_hi_r + LINE_HI_W'(line_carry_r);
-    end
+    if (!i_rst_n) plain_seen_r <= 1'b0;
+    else plain_seen_r <= upd_valid_r && upd_check_r;
   end
 
-  // min tree, its last level also compares both halves with the line
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      plain_seen_r <= 1'b0;
-      chk1_valid_r <= 1'b0;
-      chk2_valid_r <= 1'b0;
-      chk3_valid_r <= 1'b0;
-    end else begin
-      plain_seen_r <= upd_valid_r && !upd_fork_r;
-      chk1_valid_r <= chk_in && !pass_go;
-      chk2_valid_r <= chk1_valid_r && !pass_go;
-      chk3_valid_r <= chk2_valid_r && !pass_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk1_depth_r <= '0;
-      chk1_min_r <= '0;
-      chk2_depth_r <= '0;
-      chk2_min_r <= '0;
-      chk2_line_lo_r <= '0;
-      chk3_depth_r <= '0;
-      chk3_metric_r <= '0;
-      chk3_cross_r <= 1'b0;
-    end else begin
-      if (chk_in) begin
-        chk1_depth_r <= chk_in_depth;
-        for (int j = 0; j < MIN_LEVEL1; j++) begin
-          chk1_min_r[j] <= pm_min(chk_in_pm[2*j], chk_in_pm[2*j+1]);
-        end
-      end
-      if (chk1_valid_r) begin
-        chk2_depth_r   <= chk1_depth_r;
-        chk2_line_lo_r <= line_lo_r;
-        for (int j = 0; j < MIN_LEVEL2; j++) begin
-          chk2_min_r[j] <= pm_min(chk1_min_r[2*j], chk1_min_r[2*j+1]);
-        end
-      end
-      if (chk2_valid_r) begin
-        chk3_depth_r <= chk2_depth_r;
-        chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
-        chk3_cross_r <= !line_bound_over && chk2_min_r[0] > line_bound
-            && chk2_min_r[1] > line_bound;
-      end
-    end
-  end
+  ht_sclline u_line (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (pass_go),
+      .i_line       (i_pass_cfg.line),
+      .i_enable     (state_r == S_RUN || state_r == S_FINAL),
+      .i_size_log   (check_log),
+      .i_check      (chk_in),
+      .i_check_abort(!plain_seen_r && i_abort),
+      .i_check_depth(plain_seen_r ? depth_r : i_depth),
+      .i_pm         (i_pm),
+      .i_live       (i_live),
+      .o_busy       (line_busy),
+      .o_done       (line_done_check),
+      .o_in_line    (line_in_line),
+      .o_stop       (line_go),
+      .o_hit        (line_hit),
+      .o_metric     (line_metric),
+      .o_depth      (line_depth)
+  );
 
   // the first crossing stops the walk, a fork in flight still completes
-  assign line_go = chk3_valid_r && chk3_cross_r && !line_hit_r
-      && (state_r == S_RUN || state_r == S_FINAL);
-  assign line_stop = line_go || line_hit_r;
+  assign line_stop = line_go || line_hit;
   assign line_done = (state_r == S_RUN) && line_stop && !upd_valid_r
       && (!fork_wait_r || i_upd_valid);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_hit_r <= 1'b0;
-      line_metric_r <= '0;
-      line_depth_r <= '0;
-    end else if (pass_go) begin
-      line_hit_r <= 1'b0;
-    end else if (line_go) begin
-      line_hit_r <= 1'b1;
-      line_metric_r <= chk3_metric_r;
-      line_depth_r <= chk3_depth_r;
-    end
-  end
-
   // result
-  always_comb begin
-    for (int j = 0; j < A_MAX; j++) a_mask[j] = ROLE_W'(j) < ROLE_W'(cfg_r.code.a);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
       result_r <= '0;
-    end else if (abort_go) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.crc_abort <= 1'b1;
-      result_r.metric <= i_pm[0];
-      result_r.depth <= i_depth;
-    end else if (line_done || (final_go && line_stop)) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.line_abort <= 1'b1;
-      result_r.metric <= line_hit_r ? line_metric_r : chk3_metric_r;
-      result_r.depth <= line_hit_r ? line_depth_r : chk3_depth_r;
-    end else if (final_go) begin
-      result_valid_r <= 1'b1;
-      result_r <= '0;
-      result_r.found <= i_final_found;
-      result_r.metric <= i_final_metric;
-      result_r.depth <= depth_r;
-      if (i_final_found) begin
-        result_r.rnti_idx <= i_final_rnti_idx;
-        result_r.payload  <= payload[i_final_lane] & a_mask;
+      abort_metric_r <= '0;
+      abort_depth_r <= '0;
+    end else begin
+      if (abort_go) begin
+        abort_metric_r <= i_pm[0];
+        abort_depth_r  <= i_depth;
       end
-    end else if (result_valid_r && i_result_ready) begin
-      result_valid_r <= 1'b0;
+
+      if ((state_r == S_ABORT) && line_done_check) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.crc_abort <= 1'b1;
+        result_r.in_line <= line_in_line;
+        result_r.metric <= abort_metric_r;
+        result_r.depth <= abort_depth_r;
+      end else if (line_done || (final_go && line_stop)) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.line_abort <= 1'b1;
+        result_r.metric <= line_metric;
+        result_r.depth <= line_depth;
+      end else if (final_go) begin
+        result_valid_r <= 1'b1;
+        result_r <= '0;
+        result_r.found <= i_final_found;
+        result_r.in_line <= 1'b1;
+        result_r.metric <= i_final_metric;
+        result_r.depth <= depth_r;
+        if (i_final_found) begin
+          result_r.rnti_idx <= i_final_rnti_idx;
+          result_r.payload  <= final_payload;
+        end
+      end else if (result_valid_r && i_result_ready) begin
+        result_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -646,20 +552,15 @@ module ht_sclcore
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
   assign o_tab_bank = cfg_r.bank;
-  assign o_node_idx = '0;
 
   assign o_sort_start = start_r;
   assign o_sort_list8 = cfg_r.list8;
   assign o_upd_valid = upd_valid_r;
   assign o_upd_fork = upd_fork_r;
   assign o_upd_role = upd_role_r;
-  assign o_upd_info = upd_fork_r;
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      o_upd_pen0[l] = PM_W'(pen0_r[l]);
-      o_upd_pen1[l] = PM_W'(pen1_r[l]);
-    end
-  end
+  assign o_upd_info = upd_info_r;
+  assign o_upd_pen0 = pen0_r;
+  assign o_upd_pen1 = pen1_r;
 
   assign o_crc_start = start_r;
   assign o_crc_a = cfg_r.code.a;
@@ -668,11 +569,10 @@ module ht_sclcore
   assign o_crc_init = crc_init_r;
   assign o_end = end_r;
 
-  // node decoders come later, no information bits leave here yet
-  assign o_bits_valid = 1'b0;
-  assign o_bits_count = '0;
-  assign o_bits_roles = '0;
-  assign o_bits = '0;
+  assign o_bits_valid = bits_valid_r;
+  assign o_bits_count = 5'(bits_count_r);
+  assign o_bits_roles = node_roles;
+  assign o_bits = bits_r;
 
 `ifndef SYNTHESIS
   // handshakes
@@ -694,81 +594,47 @@ module ht_sclcore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fork_wait_r |-> !o_upd_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> fork_wait_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> !p1_valid_r && !p2_valid_r && !upd_valid_r);
+      i_upd_valid |-> !leaf_valid && !node_read && !upd_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end |-> !fork_wait_r);
 
-  // pointers of a pass name only lanes below the list size
-  for (genvar l = 0; l < LIST; l++) begin : g_ptr_check
-    for (genvar s = 0; s < MEM_STAGES; s++) begin : g_stage
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          active_r[l] |-> active_r[ptr_r[l][s]]);
-    end
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_bits_valid);
-
-  // metric line: a shadow of the rule in plain integers, carried along the check stages
-  localparam int LINE_W = LINE_HI_W + LINE_LO_W;
-  int unsigned chk_count_r;
-  logic [LINE_W-1:0] line_expect;
-  logic [PM_W-1:0] min_expect;
-  logic [2:0][LINE_W-1:0] line_expect_r;
-  logic [2:0][PM_W-1:0] min_expect_r;
-
-  always_comb begin
-    line_expect = LINE_W'(cfg_r.line.offset) * LINE_W'(256)
-        + LINE_W'(chk_count_r + 1) * LINE_W'(cfg_r.line.slope);
-    min_expect = PM_SAT;
-    for (int l = 0; l < LIST; l++) if (chk_in_pm[l] < min_expect) min_expect = chk_in_pm[l];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || pass_go) chk_count_r <= 0;
-    else if (chk_in) chk_count_r <= chk_count_r + 1;
-    line_expect_r <= {line_expect_r[1:0], line_expect};
-    min_expect_r  <= {min_expect_r[1:0], min_expect};
-  end
-
-  a_line_sum :
+  // a node holds the walk until it is decided, and its sums never meet a leaf update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk2_valid_r |-> {line_hi_r, chk2_line_lo_r} == line_expect_r[1]);
-  a_line_min :
+      node_busy_r && step_go |-> step.node || resume);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
-  a_line_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_cross_r == ({2'b00, chk3_metric_r, 8'h00} > line_expect_r[2]));
+      node_read |-> node_busy_r && (step_wait || !step_valid));
 
-  // one check a cycle, in order, and every leaf before a fork is settled when it answers, so a
-  // crc abort never overtakes the crossing of an earlier leaf
+  // every check is settled before a fork answer, so a crc abort never hides an earlier crossing
   a_line_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(plain_seen_r && i_upd_valid));
-  a_line_plain_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) plain_seen_r |-> state_r == S_RUN);
   a_line_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> !chk1_valid_r && !chk2_valid_r && !chk3_valid_r);
-  a_line_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk_in |-> chk_count_r < (32'd1 << n_log));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> !line_busy);
 
   // after a crossing nothing new is issued and the pass ends once the sorter is idle
   a_line_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_hit_r && state_r != S_IDLE |-> !o_upd_valid && !o_end);
+      line_hit && state_r != S_IDLE |-> !o_upd_valid && !o_end);
   a_line_walk_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_hit_r && state_r == S_RUN |-> !step_valid);
-  a_line_default :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cfg_r.line == line_t'(LINE_DEFAULT) |-> !line_go);
+      line_hit && state_r == S_RUN |-> !step_valid);
   a_line_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && o_result.line_abort |-> !o_result.found && !o_result.crc_abort
-          && o_result.rnti_idx == '0 && o_result.payload == '0);
+          && !o_result.in_line && o_result.rnti_idx == '0 && o_result.payload == '0);
   a_result_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_RESULT |-> !i_upd_valid && !o_upd_valid && !o_end);
+  a_abort_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_ABORT |-> !o_upd_valid && !o_end && !step_go);
+
+  // a rate-1 or spc node runs alone, and its bits wait for no check
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inner_r || batch_r |-> node_busy_r && node_ranked && !line_busy && !line_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_upd_valid |-> inner_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      node_done |-> inner_r && node_bits_count == node_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bits_valid |-> !o_upd_valid && !fork_wait_r);
 `endif
 
 endmodule

@@ -92,6 +92,9 @@ module tb_sclcore;
   // models
   logic signed [LLR_W-1:0] bank_llr[2][NMAX];
   bit tab_frozen[2][NMAX];
+  node_class_e tab_class[2][2*NMAX];
+  // the bit-by-bit walk is kept in use: with nodes off every node reads as general
+  bit nodes_on;
   int tab_role[2][K_MAX];
   int tab_a[2];
 
@@ -106,7 +109,18 @@ module tb_sclcore;
   int stop_fork_wait;
   int stop_in_final;
   int stop_end_wait;
+  int stop_node;
   pass_result_t last_expect;
+
+  // node classes met in a pass, and outcomes seen with each class at each list size
+  localparam int CLASSES = 5;
+  logic [CLASSES-1:0] pass_classes;
+  logic [CLASSES-1:0] abort_classes;
+  bit cov_equal[2][CLASSES];
+  bit cov_found[2][CLASSES];
+  bit cov_crc[2][CLASSES];
+  bit cov_line[2][CLASSES];
+  int node_aborts[2][CLASSES];
   longint cycle;
   int max_cycles[2][NMAX_LOG+1];
   bit verbose;
@@ -248,7 +262,7 @@ module tb_sclcore;
       idx = int'(role_idx) + i;
       roles[i] <= (idx < K_MAX) ? ROLE_W'(tab_role[tab_bank][idx]) : ROLE_W'($urandom);
     end
-    node_class <= NODE_GENERAL;
+    node_class <= nodes_on ? tab_class[tab_bank][node_idx] : NODE_GENERAL;
   end
 
   assign tab_crc_init = ref_crc_init(tab_a[tab_bank]);
@@ -358,6 +372,10 @@ module tb_sclcore;
       bank_llr[!bank][i] = 8'($urandom);
       tab_frozen[!bank][i] = 1'($urandom);
     end
+    for (int v = 0; v < 2 * NMAX; v++) begin
+      tab_class[bank][v]  = cls[v];
+      tab_class[!bank][v] = node_class_e'($urandom_range(0, 4));
+    end
     for (int i = 0; i < K_MAX; i++) begin
       tab_role[bank][i]  = (i < int'(code.k)) ? role[i] : int'($urandom_range(0, 127));
       tab_role[!bank][i] = int'($urandom_range(0, 127));
@@ -366,18 +384,30 @@ module tb_sclcore;
     tab_a[!bank] = int'($urandom_range(12, 96));
   endtask
 
+  always_ff @(posedge clk) begin
+    if (pass_valid && pass_ready) begin
+      pass_classes  <= '0;
+      abort_classes <= '0;
+    end else begin
+      if (u_dut.u_seq.take) pass_classes[u_dut.u_seq.i_node_class] <= 1'b1;
+      if (u_dut.abort_go && u_dut.node_busy_r) abort_classes[u_dut.node_class] <= 1'b1;
+    end
+  end
+
   // line stops that race a fork in flight, the end of the tree or the final selection
   always_ff @(posedge clk) begin
     if (rst_n && u_dut.line_go) begin
       if (u_dut.fork_wait_r || (u_dut.upd_valid_r && u_dut.upd_fork_r)) stop_fork_wait++;
       if (u_dut.state_r == u_dut.S_FINAL) stop_in_final++;
       if (u_dut.end_cnt_r != '0) stop_end_wait++;
+      if (u_dut.node_busy_r) stop_node++;
     end
   end
 
   task automatic run_pass(code_t code, bit list8, int rnti_count, logic [15:0] rnti[4],
                           logic signed [7:0] d[NMAX], bit bank, string tag,
-                          input line_t line = line_t'(LINE_DEFAULT));
+                          input line_t line = line_t'(LINE_DEFAULT),
+                          input llr_kind_e kind = LLR_CLEAN);
     pass_result_t expect_result;
     bit frozen[NMAX];
     int role[K_MAX];
@@ -388,7 +418,7 @@ module tb_sclcore;
 
     ref_tables(code, frozen, role, cls);
     load_bank(code, d, bank);
-    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line);
+    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line, nodes_on);
 
     @(negedge clk);
     pass_cfg = '0;
@@ -420,17 +450,27 @@ module tb_sclcore;
     if (result !== expect_result) begin
       $display("ERROR %s: line %h", tag, line);
       $display(
-          "       result found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
-          result.found, result.crc_abort, result.line_abort, result.rnti_idx, result.metric,
-          result.depth, result.payload);
+          "  result found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
+          result.found, result.crc_abort, result.line_abort, result.in_line, result.rnti_idx,
+          result.metric, result.depth, result.payload);
       $display(
-          "       expected found %0d abort %0d line %0d rnti %0d metric %0d depth %0d payload %h",
+          "  expected found %0d abort %0d line %0d in %0d rnti %0d metric %0d depth %0d payload %h",
           expect_result.found, expect_result.crc_abort, expect_result.line_abort,
-          expect_result.rnti_idx, expect_result.metric, expect_result.depth, expect_result.payload);
+          expect_result.in_line, expect_result.rnti_idx, expect_result.metric, expect_result.depth,
+          expect_result.payload);
       errors++;
     end
     passes++;
     last_expect = expect_result;
+    for (int c = int'(NODE_RATE0); c < CLASSES; c++) begin
+      if (pass_classes[c]) begin
+        if (kind inside {LLR_EQUAL_RANDOM, LLR_EQUAL_CODEWORD}) cov_equal[list8][c] = 1'b1;
+        if (expect_result.found) cov_found[list8][c] = 1'b1;
+        if (expect_result.crc_abort) cov_crc[list8][c] = 1'b1;
+        if (expect_result.line_abort) cov_line[list8][c] = 1'b1;
+      end
+      if (abort_classes[c]) node_aborts[list8][c]++;
+    end
     if (expect_result.found) found_count++;
     if (expect_result.line_abort) begin
       line_aborts++;
@@ -443,7 +483,7 @@ module tb_sclcore;
       if (j >= int'(code.a) && j < int'(code.a) + 8) parity_aborts++;
       else rnti_aborts++;
     end
-    if (cycles > max_cycles[list8][code.n_log]) max_cycles[list8][code.n_log] = cycles;
+    if (nodes_on && cycles > max_cycles[list8][code.n_log]) max_cycles[list8][code.n_log] = cycles;
     if (cycles > CYCLES_MAX) begin
       $display("ERROR %s: %0d cycles, above %0d", tag, cycles, CYCLES_MAX);
       errors++;
@@ -536,6 +576,7 @@ module tb_sclcore;
     if (!$value$plusargs("SEED=%d", seed)) seed = SEED;
     void'($urandom(seed));
     verbose = $test$plusargs("VERBOSE");
+    nodes_on = 1'b1;
 
     passes = 0;
     found_count = 0;
@@ -578,7 +619,8 @@ module tb_sclcore;
           payload = {$urandom, $urandom, $urandom};
           make_llrs(codes[c], kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
           tag = $sformatf("L%0d %s %s", list8 ? 8 : 2, names[c], kind_e.name());
-          run_pass(codes[c], list8, rnti_count, rnti, d, bit'(pass_idx % 2), tag);
+          run_pass(codes[c], list8, rnti_count, rnti, d, bit'(pass_idx % 2), tag,
+                   line_t'(LINE_DEFAULT), kind_e);
           pass_idx++;
         end
       end
@@ -601,9 +643,17 @@ module tb_sclcore;
       tx = int'($urandom_range(0, rnti_count - 1));
       payload = {$urandom, $urandom, $urandom};
       make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
+      nodes_on = idx % 2 == 0;
       run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
-               "random L%0d a%0d level%0d %s", list8 ? 8 : 2, a, level, kind_e.name()));
+               "random %s L%0d a%0d level%0d %s",
+               nodes_on ? "nodes" : "leaves",
+               list8 ? 8 : 2,
+               a,
+               level,
+               kind_e.name()
+               ), line_t'(LINE_DEFAULT), kind_e);
     end
+    nodes_on = 1'b1;
 
     // reset in the middle of a pass, then a clean pass
     begin
@@ -668,6 +718,7 @@ module tb_sclcore;
           name = $sformatf("a%0d level%0d", a, level);
         end
         shape = idx % 7;
+        nodes_on = idx % 4 != 3;
         kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
         list8 = bit'($urandom_range(0, 1));
         rnti_count = int'($urandom_range(1, 4));
@@ -675,10 +726,10 @@ module tb_sclcore;
         tx = int'($urandom_range(0, rnti_count - 1));
         payload = {$urandom, $urandom, $urandom};
         make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
-        plain = ref_decode_pass(code, d, list8, rnti_count, rnti);
+        plain = ref_decode_pass(code, d, list8, rnti_count, rnti, line_t'(LINE_DEFAULT), nodes_on);
         line  = pick_line(shape, plain, code);
         run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
-                 "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line);
+                 "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line, kind_e);
         line_runs++;
         if (last_expect.found) line_found++;
         if (last_expect.crc_abort) line_crc++;
@@ -687,13 +738,18 @@ module tb_sclcore;
       $display(
           "line passes %0d: ended on the line %0d (at full depth %0d), crc aborts %0d, found %0d",
           line_runs, line_hits, line_full_depth, line_crc, line_found);
+      nodes_on = 1'b1;
       $display(
           "line stops with a fork in flight %0d, in the final selection %0d, before the end %0d",
           stop_fork_wait, stop_in_final, stop_end_wait);
-      // a stop during the final selection needs a crossing at the last leaf, which
-      // cannot happen now that failed paths stay: the best path always offers a child
-      // without penalty at the last fork, so the smallest metric does not grow there
-      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0) begin
+      $display("line stops while a node is decided %0d", stop_node);
+      // A stop during the final selection needs a crossing at the last leaf, which cannot happen
+      // now that failed paths stay: the best path always offers a child without penalty at the
+      // last fork, so the smallest metric does not grow there. A fork is in flight at a stop only
+      // in the passes that walk leaf by leaf, because a frozen leaf next to an information leaf
+      // always forms a repetition node.
+      if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0
+          || stop_node == 0) begin
         $display("ERROR line coverage: a pass outcome or a stop case was never reached");
         errors++;
       end
@@ -702,8 +758,23 @@ module tb_sclcore;
     $display("passes %0d, found %0d, aborts %0d (parity bit %0d, rnti bit %0d)", passes,
              found_count, abort_count, parity_aborts, rnti_aborts);
     for (int n = 5; n <= NMAX_LOG; n++) begin
-      $display("N=%0d: longest pass %0d cycles at L=8, %0d cycles at L=2", 1 << n,
+      $display("N=%0d: longest pass with nodes %0d cycles at L=8, %0d cycles at L=2", 1 << n,
                max_cycles[1][n], max_cycles[0][n]);
+    end
+    // every node class at both list sizes with equal metrics, a find, a crc abort and a line abort
+    for (int l8 = 0; l8 < 2; l8++) begin
+      for (int c = int'(NODE_RATE0); c < CLASSES; c++) begin
+        node_class_e cls;
+        cls = node_class_e'(c);
+        $display(
+            "L%0d %s: equal %0d found %0d crc abort %0d line abort %0d, aborts at the node %0d",
+            l8 ? 8 : 2, cls.name(), cov_equal[l8][c], cov_found[l8][c], cov_crc[l8][c],
+            cov_line[l8][c], node_aborts[l8][c]);
+        if (!(cov_equal[l8][c] && cov_found[l8][c] && cov_crc[l8][c] && cov_line[l8][c])) begin
+          $display("ERROR node coverage: L%0d %s misses an outcome", l8 ? 8 : 2, cls.name());
+          errors++;
+        end
+      end
     end
     if (parity_aborts == 0 || found_count == 0) begin
       $display("ERROR pattern coverage: no parity-bit abort or no found pass");
