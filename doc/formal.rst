@@ -117,7 +117,7 @@ Checks
      - small
      - bmc
      - 10
-     - fail, known issue
+     - pass
 
 A bounded check says that no trace from reset of at most that many cycles
 violates a property. Only ``regs`` and ``retire`` are proved for every trace.
@@ -200,7 +200,7 @@ Records
 
 ``order`` joins the reorder store and retirement to the write master. The
 harness plays the job tables of ``ht_search_order`` (filled in turn, busy from
-job start until every result of the job is in the store) and the result gate
+job start until the last record of the job has retired) and the result gate
 of ``ht_search_seq``, which hands a result over when ``o_open`` is high and its
 table matches ``o_tag``. Results come in any order inside a job, each candidate
 once, with any status the decoder reports, and the store is filled for later
@@ -217,15 +217,21 @@ candidate index next in job order, that it equals the result given for that
 candidate (a found result may leave as a duplicate with its own RNTI index and
 metric), that no job is done before all its records were written and that
 jobs are done in order. It assumes that a result is handed over only for the
-job that retirement is working on. ``order.gate`` checks that assumption
-against the gate of ``ht_search_seq``, and fails.
+job that retirement is working on, and ``order.gate`` checks that assumption
+against the gate of ``ht_search_seq``.
 
-The counterexample has three jobs. Job 0 (one candidate, table 0) has its
-result in the store and is being retired. Job 1 takes table 1 and job 2, with
-four candidates, takes table 0, which is free again. A result of job 2 then
-passes the gate, because retirement is open and still on table 0, and is
-written over the slot of job 0 that is about to retire. The table tag cannot
-tell job 0 from job 2.
+The gate compares a one-bit table tag, so it relies on a table not being
+refilled while its job is still retiring. ``ht_search_order`` keeps a table
+busy until ``ht_search_ret`` retires the last record of its job
+(``o_retired``), and the harness plays the tables that way. A table released
+when its last result was stored failed ``order.gate``: job 0 had its result in
+the store and was retiring, job 1 took table 1, job 2 took table 0, and a
+result of job 2 passed the gate and was written over the slot of job 0.
+
+The proofs run every ``ht_clkgate`` as the plain clock (``fv_clkgate.sv``),
+because they have one clock. The only gated group in their scope, the compare
+table of ``ht_search_ret``, also carries its gate enable as a write enable, so
+the model changes no behaviour.
 
 Job bound
 ---------
