@@ -24,7 +24,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit coverage mutants synth bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit coverage formal mutants synth bler crosscheck clean
 
 all: lint elab test
 
@@ -132,6 +132,10 @@ coverage: vectors $(COV)/sim/Vht_tb
 # deliberate test bugs, each applied to a copy of rtl/ and run against its catching test
 mutants: vectors
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# SymbiYosys proofs at reduced sizes and the structural checks of the bus ports
+formal:
+	$(PYTHON) formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 # outside CI
 synth:
