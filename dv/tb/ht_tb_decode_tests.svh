@@ -644,6 +644,8 @@ task run_decode_test(string name, output bit handled, output string why);
     "target36": test_target36(why);
     "enable_fraction": test_enable_fraction(why);
     "abort_depth": test_abort_depth(why);
+    "abort_depth_lines": test_abort_depth(why);
+    "target36_lines": test_target36(why);
     "node_mix": test_node_mix(why);
     "node_ties": test_node_ties(why);
     "line_words": test_line_words(why);
