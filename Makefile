@@ -119,9 +119,10 @@ $(SIONNA_VENV)/bin/python:
 	$(PYTHON) -m venv $(SIONNA_VENV)
 	$(SIONNA_VENV)/bin/pip install -q sionna-no-rt==2.2.0 -r dv/vectors/requirements.txt
 
-# block error rate of the bit-exact model against a floating-point CA-SCL decoder
+# block error rate, neighbour-RNTI and noise figures of the bit-exact model against a
+# floating-point CA-SCL decoder
 bler:
-	$(PYTHON) dv/bler/bler.py --out $(BUILD)/bler
+	$(PYTHON) dv/bler/bler.py --out $(BUILD)/bler --jobs $(JOBS)
 
 crosscheck: $(SIONNA_VENV)/bin/python
 	SIONNA_PYTHON=$(abspath $(SIONNA_VENV)/bin/python) $(PYTHON) dv/vectors/compare_sionna.py

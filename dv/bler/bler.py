@@ -22,11 +22,18 @@ LLR_HIGH = 31
 LLR_CHAR_ZERO = 80
 TARGET_BLER = 0.01
 TARGET_GAP_DB = 0.2
+TARGET_DEPTH = 0.4
 STEP_DB = 0.25
 FLOAT_BATCH = 200
 NOISE_LSBS = 6.0
 SEED = 20
 CHECK_FRAMES = 200
+NEIGHBOUR_SHARE = 2
+NOISELESS_PAYLOADS = 8
+NOISE_PAYLOADS = (40, 60)
+NOISE_RNTI_COUNTS = (1, 4)
+PASS_FIELDS = ("found", "crc_abort", "line_abort", "in_line", "rnti_idx", "metric", "depth",
+               "payload")
 
 
 # Scale sets the noise standard deviation to about six LSBs at the design point. Finer
@@ -52,6 +59,10 @@ POINTS = (
     Point("A60_AL8", 60, 8, -6.0),
 )
 
+# Noise-only candidates of every level take the LLR scale of a design point near 1% BLER for
+# A = 40 at that level (level 8 keeps the scale of its operating point).
+LEVEL_DESIGN_DB = {1: 3.0, 2: -1.0, 4: -4.25, 8: -6.0, 16: -9.0}
+
 # Float decoders see the unquantized LLRs of the same frames. Exact f is the accuracy bound.
 # Min-sum with the |LLR| penalty is the algorithm of the design without its fixed point, so it
 # splits the gap into approximation and quantization.
@@ -61,8 +72,16 @@ FLOATS = {
     "float_minsum": dict(rules=fs.MINSUM, distributed=True),
 }
 REFERENCE = "float_exact"
-BITEXACT = "bitexact"
-MISSING = "bitexact_not_found"
+NO_LINES = "FFFF0000" * 10
+
+# the default build runs the adaptive list, the build without it list 8 alone
+ADAPTIVE = "adaptive"
+LIST8 = "list8"
+MODES = (ADAPTIVE, LIST8)
+MODE_TEXT = {ADAPTIVE: "adaptive list (default build)",
+             LIST8: "list 8 alone (build without adaptive list)"}
+MISSING = "_not_found"
+NEIGHBOUR = "_neighbour"
 
 
 def sigma_of(es_n0_db):
@@ -123,29 +142,65 @@ def write_candidates(path, a, level, q, rnti):
             out.write(f"{frame} {a} {level} {len(rnti[frame])} {' '.join(words)} {text}\n")
 
 
-def run_bitexact(binary, work, a, level, q, rnti, list_size):
+def run_bitexact(binary, work, a, level, q, rnti, lines=None):
     cand_path = work.parent / f"{work.name}.in"
     result_path = work.parent / f"{work.name}.out"
     write_candidates(cand_path, a, level, q, rnti)
-    run = subprocess.run(
-        [str(binary), f"+IN={cand_path}", f"+OUT={result_path}", f"+LIST={list_size}"],
-        capture_output=True,
-        text=True,
-    )
+    command = [str(binary), f"+IN={cand_path}", f"+OUT={result_path}"]
+    if lines:
+        command.append(f"+LINES={lines}")
+    run = subprocess.run(command, capture_output=True, text=True)
     if run.returncode != 0 or "TEST bler PASS" not in run.stdout:
         raise RuntimeError(f"{binary} failed on {cand_path}:\n{run.stdout}{run.stderr}")
     rows = [line.split() for line in result_path.read_text().splitlines()]
-    if len(rows) != q.shape[0]:
-        raise RuntimeError(f"{result_path} holds {len(rows)} results for {q.shape[0]} frames")
+    if len(rows) != q.shape[0] or any(len(r) != 1 + 2 * len(PASS_FIELDS) for r in rows):
+        raise RuntimeError(f"{result_path} does not hold one full result for each of "
+                           f"{q.shape[0]} frames")
     cand_path.unlink()
     result_path.unlink()
-    return {
-        "found": np.array([r[1] == "1" for r in rows]),
-        "crc_abort": np.array([r[2] == "1" for r in rows]),
-        "rnti_idx": np.array([int(r[3]) for r in rows]),
-        "depth": np.array([int(r[5]) for r in rows]),
-        "payload": [int(r[6], 16) for r in rows],
+    passes = []
+    for size in range(2):
+        fields = {}
+        for index, name in enumerate(PASS_FIELDS):
+            column = [r[1 + size * len(PASS_FIELDS) + index] for r in rows]
+            if name == "payload":
+                fields[name] = [int(x, 16) for x in column]
+            else:
+                fields[name] = np.array([int(x) for x in column])
+        for name in ("found", "crc_abort", "line_abort", "in_line"):
+            fields[name] = fields[name].astype(bool)
+        passes.append(fields)
+    return outcomes(*passes)
+
+
+# The adaptive list follows the decoding rules: a list-2 pass that is found or crosses its line
+# is final, any other is decoded again at list size 8 while its end lies on or below the line.
+# The list-8 pass is the same with or without the list-2 pass before it, so one run serves both.
+def outcomes(list2, list8):
+    rerun = ~list2["found"] & ~list2["line_abort"] & (list2["in_line"] | ~list2["crc_abort"])
+    aborted2 = list2["crc_abort"] | list2["line_abort"]
+    aborted8 = list8["crc_abort"] | list8["line_abort"]
+    adaptive = {
+        "found": np.where(rerun, list8["found"], list2["found"]),
+        "rnti_idx": np.where(rerun, list8["rnti_idx"], list2["rnti_idx"]),
+        "payload": [p8 if r else p2 for r, p2, p8 in zip(rerun, list2["payload"],
+                                                         list8["payload"])],
+        "rerun": rerun,
+        "aborts": aborted2.astype(int) + (rerun & aborted8),
+        "abort_depth": np.where(aborted2, list2["depth"], 0)
+        + np.where(rerun & aborted8, list8["depth"], 0),
+        "metric": np.where(rerun, list8["metric"], list2["metric"]),
     }
+    alone = {
+        "found": list8["found"],
+        "rnti_idx": list8["rnti_idx"],
+        "payload": list8["payload"],
+        "rerun": np.zeros_like(rerun),
+        "aborts": aborted8.astype(int),
+        "abort_depth": np.where(aborted8, list8["depth"], 0),
+        "metric": list8["metric"],
+    }
+    return {ADAPTIVE: adaptive, LIST8: alone, "passes": (list2, list8)}
 
 
 def run_float(a, level, y, sigma, rnti, options):
@@ -161,53 +216,91 @@ def run_float(a, level, y, sigma, rnti, options):
     return np.concatenate(found), np.concatenate(rnti_idx), np.concatenate(payload)
 
 
+def neighbour(rnti, rng):
+    return rnti ^ (1 << rng.integers(0, hc.RNTI_BITS, rnti.shape))
+
+
+# Signal frames carry the job's RNTI, neighbour frames one of its one-bit neighbours. Both go
+# through the bit-exact model in one run and through the float decoders.
 def frame_task(task):
-    point, es_n0_db, chunk, frames, binary, work, floats = task
+    point, es_n0_db, chunk, frames, binary, work, floats, lines = task
     rng = np.random.default_rng([SEED, POINTS.index(point), round(100 * es_n0_db) + 10000, chunk])
     encoder = Encoder(point.a, point.level)
-    payload = rng.integers(0, 2, (frames, point.a))
-    rnti = rng.integers(1, 1 << hc.RNTI_BITS, frames)
-    y = qpsk_awgn(encoder(payload, rnti), es_n0_db, rng)
+    others = frames // NEIGHBOUR_SHARE
+    payload = rng.integers(0, 2, (frames + others, point.a))
+    rnti = rng.integers(1, 1 << hc.RNTI_BITS, frames + others)
+    sent = rnti.copy()
+    sent[frames:] = neighbour(rnti[frames:], rng)
+    y = qpsk_awgn(encoder(payload, sent), es_n0_db, rng)
     job_rnti = rnti[:, None]
+    signal = slice(0, frames)
+    wrong = slice(frames, frames + others)
 
-    errors = {}
-    fixed = run_bitexact(binary, Path(work), point.a, point.level,
-                         quantize(y, point.scale), job_rnti, fs.LIST)
+    counts = {}
+    fixed = run_bitexact(binary, Path(work), point.a, point.level, quantize(y, point.scale),
+                         job_rnti, lines)
     tx = [hc.payload_to_int(row) for row in payload]
-    errors[BITEXACT] = ~(fixed["found"] & (fixed["rnti_idx"] == 0)) | np.array(
-        [got != want for got, want in zip(fixed["payload"], tx)]
-    )
-    errors[MISSING] = ~fixed["found"]
+    for mode in MODES:
+        got = fixed[mode]
+        right = got["found"] & (got["rnti_idx"] == 0) & np.array(
+            [x == z for x, z in zip(got["payload"], tx)])
+        counts[mode] = ~right[signal]
+        counts[mode + MISSING] = ~got["found"][signal]
+        counts[mode + NEIGHBOUR] = got["found"][wrong]
     for name in floats:
         found, rnti_idx, decided = run_float(point.a, point.level, y, sigma_of(es_n0_db),
                                              job_rnti, FLOATS[name])
-        errors[name] = ~(found & (rnti_idx == 0) & (decided == payload).all(axis=1))
-    return point.name, es_n0_db, frames, {k: v.tolist() for k, v in errors.items()}
+        right = found & (rnti_idx == 0) & (decided == payload).all(axis=1)
+        counts[name] = ~right[signal]
+        counts[name + NEIGHBOUR] = found[wrong]
+    return point.name, es_n0_db, frames, others, {k: int(v.sum()) for k, v in counts.items()}
 
 
 def noise_task(task):
-    point, rnti_count, list_size, chunk, frames, binary, work = task
-    rng = np.random.default_rng([SEED, 99, rnti_count, list_size, chunk])
+    point, rnti_count, chunk, frames, binary, work, lines = task
+    rng = np.random.default_rng([SEED, 99, point.level, point.a, rnti_count, chunk])
     code = hc.code_params(point.a, point.level)
     y = qpsk_awgn(np.zeros((frames, code.e), dtype=int), point.design_db, rng, transmit=False)
     rnti = rng.integers(1, 1 << hc.RNTI_BITS, (frames, rnti_count))
     got = run_bitexact(binary, Path(work), point.a, point.level, quantize(y, point.scale),
-                       rnti, list_size)
-    aborted = got["crc_abort"]
+                       rnti, lines)
+    part = {"key": (point.level, point.a, rnti_count), "frames": frames, "k": code.k}
+    for mode in MODES:
+        part[mode] = {
+            "found": int(got[mode]["found"].sum()),
+            "reruns": int(got[mode]["rerun"].sum()),
+            "aborts": int(got[mode]["aborts"].sum()),
+            "abort_depth": int(got[mode]["abort_depth"].sum()),
+        }
+    return part
+
+
+# Noiseless one-bit neighbours of the job's RNTI, on every RNTI bit, at two amplitudes. Every
+# path of the list pays nothing on a noiseless frame except where it leaves the sent codeword,
+# so the metric reported for a neighbour path that passes the CRC is its excess over the list.
+def noiseless_task(task):
+    point, amplitude, binary, work, lines = task
+    rng = np.random.default_rng([SEED, 13, point.level, point.a, amplitude])
+    encoder = Encoder(point.a, point.level)
+    frames = NOISELESS_PAYLOADS * hc.RNTI_BITS
+    payload = rng.integers(0, 2, (frames, point.a))
+    rnti = rng.integers(1, 1 << hc.RNTI_BITS, frames)
+    sent = rnti ^ (1 << np.tile(np.arange(hc.RNTI_BITS), NOISELESS_PAYLOADS))
+    q = np.clip(amplitude * (1 - 2 * encoder(payload, sent)), LLR_LOW, LLR_HIGH)
+    got = run_bitexact(binary, Path(work), point.a, point.level, q, rnti[:, None], lines)
+    list8 = got["passes"][1]
+    passed = ~list8["crc_abort"] & ~list8["line_abort"]
+    excess = list8["metric"][passed]
     return {
-        "rnti_count": rnti_count,
-        "list": list_size,
+        "key": (point.level, point.a, amplitude),
         "frames": frames,
-        "found": int(got["found"].sum()),
-        "aborts": int(aborted.sum()),
-        "abort_depth": int(got["depth"][aborted].sum()),
-        "all_depth": int(got["depth"].sum()),
-        "k": code.k,
+        "found": {mode: int(got[mode]["found"].sum()) for mode in MODES},
+        "excess": int(excess.min()) if excess.size else None,
     }
 
 
 # Noiseless frames go through every decoder, and noisy ones through the float decoder under
-# the integer rules, which must agree with the bit-exact model frame by frame.
+# the integer rules, which must agree with the bit-exact passes frame by frame.
 def self_check(binary, out):
     for point in POINTS:
         rng = np.random.default_rng([SEED, 7])
@@ -224,26 +317,31 @@ def self_check(binary, out):
         # noiseless
         y = 1.0 - 2.0 * e
         fixed = run_bitexact(binary, out / f"check_{point.name}", point.a, point.level,
-                             quantize(y, point.scale), rnti, fs.LIST)
-        if not (fixed["found"].all() and (fixed["rnti_idx"] == 1).all() and fixed["payload"] == tx):
-            sys.exit(f"bit-exact model misses noiseless frames at {point.name}")
+                             quantize(y, point.scale), rnti)
+        for mode in MODES:
+            got = fixed[mode]
+            if not (got["found"].all() and (got["rnti_idx"] == 1).all() and got["payload"] == tx):
+                sys.exit(f"bit-exact model, {MODE_TEXT[mode]}, misses noiseless frames at "
+                         f"{point.name}")
         for name, options in FLOATS.items():
             found, rnti_idx, decided = run_float(point.a, point.level, y, 0.5, rnti, options)
             if not (found.all() and (rnti_idx == 1).all() and (decided == payload).all()):
                 sys.exit(f"{name} misses noiseless frames at {point.name}")
 
-        # noisy, integer rules; ref_recover reads -32 as -31, and repetition here never saturates
+        # noisy, integer rules, lines that never end; ref_recover reads -32 as -31, and
+        # repetition here never saturates
         q = quantize(qpsk_awgn(e, point.design_db - 0.5, rng), point.scale)
         d = np.clip(fs.recover(np.maximum(q, -LLR_HIGH), encoder.code), -fs.LLR_MAX, fs.LLR_MAX)
-        for list_size in (2, fs.LIST):
-            fixed = run_bitexact(binary, out / f"check_{point.name}", point.a, point.level, q,
-                                 rnti, list_size)
+        fixed = run_bitexact(binary, out / f"check_{point.name}", point.a, point.level, q, rnti,
+                             NO_LINES)
+        for size, list_size in enumerate((2, fs.LIST)):
+            got = fixed["passes"][size]
             found, rnti_idx, decided = fs.decode(d, fs.tables(point.a, point.level), rnti,
                                                  list_size, rules=fs.FIXED)
             decided = [hc.payload_to_int(row) for row in decided]
-            same = found == fixed["found"]
-            same &= ~found | (rnti_idx == fixed["rnti_idx"])
-            same &= ~found | np.array([x == z for x, z in zip(decided, fixed["payload"])])
+            same = found == got["found"]
+            same &= ~found | (rnti_idx == got["rnti_idx"])
+            same &= ~found | np.array([x == z for x, z in zip(decided, got["payload"])])
             if not same.all():
                 sys.exit(f"float decoder under integer rules differs from the bit-exact model at "
                          f"{point.name}, L={list_size}, frames {np.flatnonzero(~same)[:8]}")
@@ -278,58 +376,117 @@ def crossing(rows):
     return None, None
 
 
-def summarize(results, noise, names, elapsed, quick):
+def verdict(ok):
+    return "met" if ok else "MISSED"
+
+
+def summarize(results, noise, noiseless, names, elapsed, quick):
     lines = []
-    measured = {}
+    missed = []
+
+    def figure(name, result, target, ok):
+        lines.append(f"{name}: {result}, target {target}, {verdict(ok)}")
+        if not ok:
+            missed.append(f"{name}: {result}, target {target}")
+
     for point in POINTS:
+        table = results[point.name]
         lines.append(f"{point.name}: A = {point.a}, level {point.level}, "
                      f"{hc.MODE_NAMES[fs.tables(point.a, point.level).code.mode]}, "
-                     f"SCALE {point.scale}")
+                     f"SCALE {point.scale}, block errors")
         lines.append("  Es/N0 dB  frames  " + "  ".join(f"{n:>16}" for n in names))
-        table = results[point.name]
         for snr in sorted(table):
             frames = table[snr]["frames"]
-            cells = []
-            for n in names:
-                count = table[snr][n]
-                cells.append(f"{count:>6} {count / frames:9.2e}")
+            cells = [f"{table[snr][n]:>6} {table[snr][n] / frames:9.2e}" for n in names]
             lines.append(f"  {snr:8.2f} {frames:7d}  " + "  ".join(f"{c:>16}" for c in cells))
+        lines.append("  one-bit-neighbour RNTI frames reported found")
+        lines.append("  Es/N0 dB  frames  " + "  ".join(f"{n:>16}" for n in names))
+        for snr in sorted(table):
+            frames = table[snr]["neighbours"]
+            cells = [f"{table[snr][n + NEIGHBOUR]:>6} {table[snr][n + NEIGHBOUR] / frames:9.2e}"
+                     for n in names]
+            lines.append(f"  {snr:8.2f} {frames:7d}  " + "  ".join(f"{c:>16}" for c in cells))
+
+        measured = {}
         for n in names:
             rows = [(snr, table[snr]["frames"], table[snr][n]) for snr in table]
-            at, spread = crossing(rows)
-            measured[(point.name, n)] = at
-            text = "not bracketed" if at is None else f"{at:.3f} dB (+-{spread:.2f} dB)"
+            measured[n], spread = crossing(rows)
+            text = "not bracketed" if measured[n] is None else \
+                f"{measured[n]:.3f} dB (+-{spread:.2f} dB)"
             lines.append(f"  {n:>16} at 1% BLER: {text}")
-        ref = measured[(point.name, REFERENCE)]
-        for n in names:
-            if n == REFERENCE or measured[(point.name, n)] is None or ref is None:
+        for mode in MODES:
+            errors = sum(cell[mode] for cell in table.values())
+            missing = sum(cell[mode + MISSING] for cell in table.values())
+            lines.append(f"  {mode} errors without a payload: {missing} of {errors}")
+        lines.append("")
+
+        ref = measured[REFERENCE]
+        for mode in MODES:
+            name = f"{point.name} Es/N0 gap to float CA-SCL L=8 at 1% BLER, {MODE_TEXT[mode]}"
+            if measured[mode] is None or ref is None:
+                figure(name, "1% BLER not bracketed by the sweep", f"at most {TARGET_GAP_DB} dB",
+                       False)
+            elif quick:
+                lines.append(f"{name}: {measured[mode] - ref:+.3f} dB, target at most "
+                             f"{TARGET_GAP_DB} dB, not judged on a quick run")
+            else:
+                figure(name, f"{measured[mode] - ref:+.3f} dB", f"at most {TARGET_GAP_DB} dB",
+                       measured[mode] - ref <= TARGET_GAP_DB)
+        frames = sum(cell["neighbours"] for cell in table.values())
+        floats = sum(cell[REFERENCE + NEIGHBOUR] for cell in table.values())
+        for mode in MODES:
+            count = sum(cell[mode + NEIGHBOUR] for cell in table.values())
+            figure(f"{point.name} one-bit-neighbour RNTI frames found, {MODE_TEXT[mode]}",
+                   f"{count} of {frames} (float CA-SCL L=8 on the same frames {floats})",
+                   "not above float", count <= floats)
+        lines.append("")
+
+    lines.append("noise only, bit-exact model")
+    lines.append("  level   A  RNTIs  frames  found adaptive/list8  reruns  "
+                 "depth/K at abort adaptive/list8")
+    for key in sorted(noise):
+        part = noise[key]
+        depth = {m: part[m]["abort_depth"] / max(part[m]["aborts"], 1) / part["k"] for m in MODES}
+        lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:6d} {part['frames']:7d}  "
+                     f"{part[ADAPTIVE]['found']:9d} {part[LIST8]['found']:6d}  "
+                     f"{part[ADAPTIVE]['reruns']:6d}  {depth[ADAPTIVE]:15.3f} {depth[LIST8]:6.3f}")
+    for mode in MODES:
+        frames = sum(part["frames"] for part in noise.values())
+        found = sum(part[mode]["found"] for part in noise.values())
+        figure(f"noise-only candidates reported found, {MODE_TEXT[mode]}",
+               f"{found} of {frames}", "none", found == 0)
+    for mode in MODES:
+        for level in hc.LEVELS:
+            parts = [p for key, p in noise.items() if key[0] == level]
+            if not parts:
                 continue
-            lines.append(f"  gap {n} - {REFERENCE}: {measured[(point.name, n)] - ref:+.3f} dB")
-        errors = sum(cell[BITEXACT] for cell in table.values())
-        missing = sum(cell[MISSING] for cell in table.values())
-        lines.append(f"  bit-exact errors without a payload: {missing} of {errors}")
-        lines.append("")
+            aborts = sum(p[mode]["aborts"] for p in parts)
+            depth = sum(p[mode]["abort_depth"] / p["k"] for p in parts) / max(aborts, 1)
+            figure(f"mean depth at abort on noise-only candidates, level {level}, "
+                   f"{MODE_TEXT[mode]}", f"{100 * depth:.1f}% of the information bits over "
+                   f"{aborts} aborted passes", f"under {100 * TARGET_DEPTH:.0f}%",
+                   aborts > 0 and depth < TARGET_DEPTH)
+    lines.append("")
 
-    if noise:
-        lines.append(f"noise only at {POINTS[1].name} (sigma {POINTS[1].sigma:.3f}, "
-                     f"SCALE {POINTS[1].scale}), bit-exact model, CRC abort only")
-        lines.append("  RNTIs  list  frames  found  aborted  depth/K at abort  depth/K all passes")
-        for n in noise:
-            abort_depth = n["abort_depth"] / max(n["aborts"], 1) / n["k"]
-            all_depth = n["all_depth"] / n["frames"] / n["k"]
-            lines.append(f"  {n['rnti_count']:5d}  {n['list']:4d}  {n['frames']:6d}  "
-                         f"{n['found'] / n['frames']:5.3f}  {n['aborts'] / n['frames']:7.3f}  "
-                         f"{abort_depth:16.3f}  {all_depth:18.3f}")
-        lines.append("")
-
-    missed = []
-    for point in POINTS:
-        fixed = measured[(point.name, BITEXACT)]
-        ref = measured[(point.name, REFERENCE)]
-        if fixed is None or ref is None:
-            missed.append(f"{point.name}: 1% BLER not bracketed by the sweep")
-        elif not quick and fixed - ref > TARGET_GAP_DB:
-            missed.append(f"{point.name}: gap {fixed - ref:.3f} dB above {TARGET_GAP_DB} dB")
+    lines.append("noiseless one-bit-neighbour RNTI frames, every RNTI bit")
+    lines.append("  level   A  amplitude  frames  found adaptive/list8  smallest excess metric")
+    for key in sorted(noiseless):
+        part = noiseless[key]
+        excess = "no path passed" if part["excess"] is None else part["excess"]
+        lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:10d} {part['frames']:7d}  "
+                     f"{part['found'][ADAPTIVE]:9d} {part['found'][LIST8]:6d}  {excess:>22}")
+    for level in hc.LEVELS:
+        excess = [p["excess"] for key, p in noiseless.items()
+                  if key[0] == level and p["excess"] is not None]
+        if excess:
+            lines.append(f"level {level}: a detection margin below {min(excess)} rejects every "
+                         f"noiseless neighbour path that passes the CRC")
+    for mode in MODES:
+        frames = sum(part["frames"] for part in noiseless.values())
+        found = sum(part["found"][mode] for part in noiseless.values())
+        figure(f"noiseless one-bit-neighbour RNTI frames found, {MODE_TEXT[mode]}",
+               f"{found} of {frames}", "none", found == 0)
+    lines.append("")
     lines.append(f"run time {elapsed / 60:.1f} min")
     return "\n".join(lines), missed
 
@@ -338,7 +495,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/bler", type=Path)
     parser.add_argument("--quick", action="store_true")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--frames", type=int, help="signal frames per Es/N0 step")
+    parser.add_argument("--lines", help="ten line words in hex in place of the defaults")
+    parser.add_argument("--all-floats", action="store_true",
+                        help="add the float decoders that split the gap")
     args = parser.parse_args()
 
     start = time.time()
@@ -348,12 +509,15 @@ def main():
     binary = build(out)
     self_check(binary, work)
 
+    floats = list(FLOATS) if args.all_floats else [REFERENCE]
+    names = [*MODES, *floats]
     if args.quick:
-        steps, frames, chunk, names = range(-2, 2), 5000, 1000, [BITEXACT, REFERENCE]
-        noise_frames = 1000
+        steps, frames, chunk, noise_frames = range(-2, 2), 4000, 1000, 250
     else:
-        steps, frames, chunk, names = range(-2, 3), 40000, 2000, [BITEXACT, *FLOATS]
-        noise_frames = 4000
+        steps, frames, chunk, noise_frames = range(-2, 3), 10000, 1000, 1000
+    if args.frames:
+        frames = args.frames
+        chunk = min(chunk, frames)
 
     tasks = []
     for point in POINTS:
@@ -361,55 +525,65 @@ def main():
             snr = point.design_db + STEP_DB * step
             for index in range(frames // chunk):
                 name = f"{point.name}_{round(100 * snr)}_{index}"
-                tasks.append((point, snr, index, chunk, binary, work / name, names[1:]))
+                tasks.append((point, snr, index, chunk, binary, work / name, floats, args.lines))
     noise_tasks = []
-    for rnti_count in (1, 4):
-        for list_size in (2, fs.LIST):
-            for index in range(noise_frames // 1000 or 1):
-                size = min(1000, noise_frames)
-                name = f"noise_{rnti_count}_{list_size}_{index}"
-                noise_tasks.append((POINTS[1], rnti_count, list_size, index, size, binary,
-                                    work / name))
+    noiseless_tasks = []
+    for level in hc.LEVELS:
+        for a in NOISE_PAYLOADS:
+            if not hc.code_valid(a, level):
+                continue
+            point = Point(f"A{a}_AL{level}", a, level, LEVEL_DESIGN_DB[level])
+            for rnti_count in NOISE_RNTI_COUNTS:
+                for index in range(max(noise_frames // 250, 1)):
+                    name = f"noise_{level}_{a}_{rnti_count}_{index}"
+                    noise_tasks.append((point, rnti_count, index, min(250, noise_frames), binary,
+                                        work / name, args.lines))
+            for amplitude in sorted({max(round(point.scale), 1), LLR_HIGH}):
+                name = f"noiseless_{level}_{a}_{amplitude}"
+                noiseless_tasks.append((point, amplitude, binary, work / name, args.lines))
 
     results = {p.name: {} for p in POINTS}
-    counts = ["frames", *names, MISSING, "both", "fixed_only", "ref_only"]
     with Pool(args.jobs) as pool:
         noise_parts = pool.map_async(noise_task, noise_tasks)
-        for done, (name, snr, count, errors) in enumerate(
+        noiseless_parts = pool.map_async(noiseless_task, noiseless_tasks)
+        for done, (name, snr, count, others, counts) in enumerate(
             pool.imap_unordered(frame_task, tasks), start=1
         ):
             if done % max(len(tasks) // 10, 1) == 0:
                 print(f"{done} of {len(tasks)} chunks, {(time.time() - start) / 60:.1f} min",
                       file=sys.stderr, flush=True)
-            cell = results[name].setdefault(snr, dict.fromkeys(counts, 0))
+            cell = results[name].setdefault(snr, {"frames": 0, "neighbours": 0})
             cell["frames"] += count
-            for n in names:
-                cell[n] += sum(errors[n])
-            fixed, ref = np.array(errors[BITEXACT]), np.array(errors[REFERENCE])
-            cell["both"] += int((fixed & ref).sum())
-            cell["fixed_only"] += int((fixed & ~ref).sum())
-            cell["ref_only"] += int((~fixed & ref).sum())
-            cell[MISSING] += sum(errors[MISSING])
+            cell["neighbours"] += others
+            for key, value in counts.items():
+                cell[key] = cell.get(key, 0) + value
         noise_parts = noise_parts.get()
+        noiseless_parts = noiseless_parts.get()
 
     noise = {}
     for part in noise_parts:
-        key = (part["rnti_count"], part["list"])
-        if key in noise:
-            for field in ("frames", "found", "aborts", "abort_depth", "all_depth"):
-                noise[key][field] += part[field]
-        else:
-            noise[key] = part
-    noise = [noise[key] for key in sorted(noise)]
+        total = noise.setdefault(part["key"], {"frames": 0, "k": part["k"],
+                                               **{m: {} for m in MODES}})
+        total["frames"] += part["frames"]
+        for mode in MODES:
+            for field, value in part[mode].items():
+                total[mode][field] = total[mode].get(field, 0) + value
+    noiseless = {part["key"]: part for part in noiseless_parts}
 
-    report, missed = summarize(results, noise, names, time.time() - start, args.quick)
+    report, missed = summarize(results, noise, noiseless, names, time.time() - start,
+                               args.quick)
     print(report)
     (out / "bler.txt").write_text(report + "\n")
     (out / "bler.json").write_text(json.dumps(
         {"points": {p.name: {"a": p.a, "level": p.level, "scale": p.scale,
                              "sweep": {f"{s:.2f}": c for s, c in sorted(results[p.name].items())}}
                     for p in POINTS},
-         "noise_only": noise}, indent=1) + "\n")
+         "noise_only": [{"level": k[0], "a": k[1], "rntis": k[2], **v}
+                        for k, v in sorted(noise.items())],
+         "noiseless_neighbours": [{"level": k[0], "a": k[1], "amplitude": k[2],
+                                   "frames": v["frames"], "found": v["found"],
+                                   "excess": v["excess"]}
+                                  for k, v in sorted(noiseless.items())]}, indent=1) + "\n")
     for line in missed:
         print(f"BLER FAIL: {line}")
     if missed:

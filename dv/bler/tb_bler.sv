@@ -7,10 +7,12 @@ module tb_bler;
   // that carry the raw 6-bit LLRs as '0' + (llr + 32)
   localparam byte LLR_CHAR_BASE = 8'd48;
   localparam int LLR_OFFSET = 32;
+  localparam int LINE_HEX_DIGITS = 8;
 
   string in_path;
   string out_path;
-  int list_size;
+  string line_text;
+  line_t line[2][LEVELS];
   int in_fd;
   int out_fd;
   int frames;
@@ -19,14 +21,27 @@ module tb_bler;
   initial begin
     failed = 0;
     frames = 0;
-    if (!$value$plusargs("LIST=%d", list_size)) list_size = LIST;
+
+    // package defaults, or ten hex words (list 2 at levels 1 to 16, then list 8)
+    for (int size = 0; size < 2; size++) begin
+      for (int level = 0; level < LEVELS; level++) line[size][level] = LINE_DEFAULTS[size][level];
+    end
+    if ($value$plusargs("LINES=%s", line_text)) begin
+      if (line_text.len() != 2 * LEVELS * LINE_HEX_DIGITS) begin
+        $display("TEST bler FAIL: +LINES= needs %0d hex words", 2 * LEVELS);
+        failed = 1;
+      end else begin
+        for (int w = 0; w < 2 * LEVELS; w++) begin
+          line[w/LEVELS][w%LEVELS] = line_text.substr(
+              w * LINE_HEX_DIGITS, w * LINE_HEX_DIGITS + LINE_HEX_DIGITS - 1).atohex();
+        end
+      end
+    end
+
     if (!$value$plusargs("IN=%s", in_path) || !$value$plusargs("OUT=%s", out_path)) begin
       $display("TEST bler FAIL: +IN= and +OUT= are needed");
       failed = 1;
-    end else if (list_size != 2 && list_size != LIST) begin
-      $display("TEST bler FAIL: +LIST=%0d, only 2 and %0d exist", list_size, LIST);
-      failed = 1;
-    end else begin
+    end else if (failed == 0) begin
       in_fd  = $fopen(in_path, "r");
       out_fd = $fopen(out_path, "w");
       if (in_fd == 0 || out_fd == 0) begin
@@ -44,9 +59,10 @@ module tb_bler;
       string text;
       int got;
       code_t code;
+      logic [2:0] level_idx;
       logic [5:0] e_llr[$];
       logic signed [7:0] d[NMAX];
-      pass_result_t pass;
+      pass_result_t pass[2];
 
       got = $fscanf(
           in_fd,
@@ -69,8 +85,10 @@ module tb_bler;
       end
 
       code = ref_code(a, level);
-      if (text.len() != int'(code.e)) begin
-        $display("TEST bler FAIL: frame %0d holds %0d LLRs, E = %0d", frame, text.len(), code.e);
+      level_idx = level_index(LEVEL_W'(level));
+      if (text.len() != int'(code.e) || int'(level_idx) >= LEVELS) begin
+        $display("TEST bler FAIL: frame %0d holds %0d LLRs at level %0d, E = %0d", frame,
+                 text.len(), level, code.e);
         failed = 1;
         break;
       end
@@ -79,18 +97,26 @@ module tb_bler;
       for (int k = 0; k < text.len(); k++) begin
         e_llr.push_back(LLR_IN_W'(int'(text.getc(k)) - int'(LLR_CHAR_BASE) - LLR_OFFSET));
       end
-
       ref_recover(code, e_llr, d);
-      pass = ref_decode_pass(code, d, list_size == LIST, rnti_count, rnti);
 
-      $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %h", frame, pass.found, pass.crc_abort,
-                pass.rnti_idx, pass.metric, pass.depth, pass.payload);
+      // list 2 and list 8 on their own lines, the adaptive list is put together from the two
+      for (int size = 0; size < 2; size++) begin
+        pass[size] = ref_decode_pass(code, d, size == 1, rnti_count, rnti, line[size][level_idx]);
+      end
+
+      $fwrite(out_fd, "%0d", frame);
+      for (int size = 0; size < 2; size++) begin
+        $fwrite(out_fd, " %0d %0d %0d %0d %0d %0d %0d %h", pass[size].found, pass[size].crc_abort,
+                pass[size].line_abort, pass[size].in_line, pass[size].rnti_idx, pass[size].metric,
+                pass[size].depth, pass[size].payload);
+      end
+      $fwrite(out_fd, "\n");
       frames++;
     end
 
     if (in_fd != 0) $fclose(in_fd);
     if (out_fd != 0) $fclose(out_fd);
-    if (failed == 0) $display("TEST bler PASS: %0d frames at L=%0d", frames, list_size);
+    if (failed == 0) $display("TEST bler PASS: %0d frames", frames);
     $finish;
   end
 
