@@ -61,7 +61,7 @@ POINTS = (
 
 # Noise-only candidates of every level take the LLR scale of a design point near 1% BLER for
 # A = 40 at that level (level 8 keeps the scale of its operating point).
-LEVEL_DESIGN_DB = {1: 3.0, 2: -1.0, 4: -4.25, 8: -6.0, 16: -9.0}
+LEVEL_DESIGN_DB = {1: 3.0, 2: -1.0, 4: -4.25, 8: -6.0, 16: -10.25}
 
 # Float decoders see the unquantized LLRs of the same frames. Exact f is the accuracy bound.
 # Min-sum with the |LLR| penalty is the algorithm of the design without its fixed point, so it
@@ -514,7 +514,7 @@ def main():
     if args.quick:
         steps, frames, chunk, noise_frames = range(-2, 2), 4000, 1000, 250
     else:
-        steps, frames, chunk, noise_frames = range(-2, 3), 10000, 1000, 1000
+        steps, frames, chunk, noise_frames = range(-2, 3), 20000, 1000, 1000
     if args.frames:
         frames = args.frames
         chunk = min(chunk, frames)
