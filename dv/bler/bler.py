@@ -1,6 +1,7 @@
 import argparse
 import json
 import math
+import re
 import subprocess
 import sys
 import time
@@ -142,15 +143,18 @@ def write_candidates(path, a, level, q, rnti):
             out.write(f"{frame} {a} {level} {len(rnti[frame])} {' '.join(words)} {text}\n")
 
 
-def run_bitexact(binary, work, a, level, q, rnti, lines=None):
+def run_bitexact(binary, work, a, level, q, rnti, lines=None, nodes=True):
     cand_path = work.parent / f"{work.name}.in"
     result_path = work.parent / f"{work.name}.out"
     write_candidates(cand_path, a, level, q, rnti)
     command = [str(binary), f"+IN={cand_path}", f"+OUT={result_path}"]
     if lines:
         command.append(f"+LINES={lines}")
+    if not nodes:
+        command.append("+NODES=0")
     run = subprocess.run(command, capture_output=True, text=True)
-    if run.returncode != 0 or "TEST bler PASS" not in run.stdout:
+    passed = re.search(r"TEST bler PASS: \d+ frames, DETECT_MARGIN (\d+)", run.stdout)
+    if run.returncode != 0 or not passed:
         raise RuntimeError(f"{binary} failed on {cand_path}:\n{run.stdout}{run.stderr}")
     rows = [line.split() for line in result_path.read_text().splitlines()]
     if len(rows) != q.shape[0] or any(len(r) != 1 + 2 * len(PASS_FIELDS) for r in rows):
@@ -170,14 +174,16 @@ def run_bitexact(binary, work, a, level, q, rnti, lines=None):
         for name in ("found", "crc_abort", "line_abort", "in_line"):
             fields[name] = fields[name].astype(bool)
         passes.append(fields)
-    return outcomes(*passes)
+    result = outcomes(*passes)
+    result["margin"] = int(passed.group(1))
+    return result
 
 
 # The adaptive list follows the decoding rules: a list-2 pass that is found or crosses its line
 # is final, any other is decoded again at list size 8 while its end lies on or below the line.
 # The list-8 pass is the same with or without the list-2 pass before it, so one run serves both.
 def outcomes(list2, list8):
-    rerun = ~list2["found"] & ~list2["line_abort"] & (list2["in_line"] | ~list2["crc_abort"])
+    rerun = ~list2["found"] & ~list2["line_abort"] & list2["in_line"]
     aborted2 = list2["crc_abort"] | list2["line_abort"]
     aborted8 = list8["crc_abort"] | list8["line_abort"]
     adaptive = {
@@ -288,14 +294,15 @@ def noiseless_task(task):
     sent = rnti ^ (1 << np.tile(np.arange(hc.RNTI_BITS), NOISELESS_PAYLOADS))
     q = np.clip(amplitude * (1 - 2 * encoder(payload, sent)), LLR_LOW, LLR_HIGH)
     got = run_bitexact(binary, Path(work), point.a, point.level, q, rnti[:, None], lines)
-    list8 = got["passes"][1]
-    passed = ~list8["crc_abort"] & ~list8["line_abort"]
-    excess = list8["metric"][passed]
+    excess = []
+    for size in got["passes"]:
+        passed = ~size["crc_abort"] & ~size["line_abort"]
+        excess.append(int(size["metric"][passed].min()) if passed.any() else None)
     return {
         "key": (point.level, point.a, amplitude),
         "frames": frames,
         "found": {mode: int(got[mode]["found"].sum()) for mode in MODES},
-        "excess": int(excess.min()) if excess.size else None,
+        "excess": excess,
     }
 
 
@@ -328,16 +335,17 @@ def self_check(binary, out):
             if not (found.all() and (rnti_idx == 1).all() and (decided == payload).all()):
                 sys.exit(f"{name} misses noiseless frames at {point.name}")
 
-        # noisy, integer rules, lines that never end; ref_recover reads -32 as -31, and
-        # repetition here never saturates
+        # noisy, leaf by leaf, lines that never end, integer rules and the same detection
+        # margin; ref_recover reads -32 as -31, and repetition here never saturates
         q = quantize(qpsk_awgn(e, point.design_db - 0.5, rng), point.scale)
         d = np.clip(fs.recover(np.maximum(q, -LLR_HIGH), encoder.code), -fs.LLR_MAX, fs.LLR_MAX)
         fixed = run_bitexact(binary, out / f"check_{point.name}", point.a, point.level, q, rnti,
-                             NO_LINES)
+                             NO_LINES, nodes=False)
         for size, list_size in enumerate((2, fs.LIST)):
             got = fixed["passes"][size]
             found, rnti_idx, decided = fs.decode(d, fs.tables(point.a, point.level), rnti,
-                                                 list_size, rules=fs.FIXED)
+                                                 list_size, rules=fs.FIXED,
+                                                 margin=fixed["margin"])
             decided = [hc.payload_to_int(row) for row in decided]
             same = found == got["found"]
             same &= ~found | (rnti_idx == got["rnti_idx"])
@@ -469,18 +477,21 @@ def summarize(results, noise, noiseless, names, elapsed, quick):
     lines.append("")
 
     lines.append("noiseless one-bit-neighbour RNTI frames, every RNTI bit")
-    lines.append("  level   A  amplitude  frames  found adaptive/list8  smallest excess metric")
+    lines.append("  level   A  amplitude  frames  found adaptive/list8  smallest excess list 2/list 8")
     for key in sorted(noiseless):
         part = noiseless[key]
-        excess = "no path passed" if part["excess"] is None else part["excess"]
+        excess = ["-" if x is None else str(x) for x in part["excess"]]
         lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:10d} {part['frames']:7d}  "
-                     f"{part['found'][ADAPTIVE]:9d} {part['found'][LIST8]:6d}  {excess:>22}")
+                     f"{part['found'][ADAPTIVE]:9d} {part['found'][LIST8]:6d}  "
+                     f"{excess[0]:>20} {excess[1]:>6}")
     for level in hc.LEVELS:
-        excess = [p["excess"] for key, p in noiseless.items()
-                  if key[0] == level and p["excess"] is not None]
+        excess = [x for key, p in noiseless.items() if key[0] == level for x in p["excess"]
+                  if x is not None]
         if excess:
             lines.append(f"level {level}: a detection margin below {min(excess)} rejects every "
                          f"noiseless neighbour path that passes the CRC")
+        else:
+            lines.append(f"level {level}: no noiseless neighbour path passed the CRC")
     for mode in MODES:
         frames = sum(part["frames"] for part in noiseless.values())
         found = sum(part["found"][mode] for part in noiseless.values())
@@ -514,7 +525,7 @@ def main():
     if args.quick:
         steps, frames, chunk, noise_frames = range(-2, 2), 4000, 1000, 250
     else:
-        steps, frames, chunk, noise_frames = range(-2, 3), 20000, 1000, 1000
+        steps, frames, chunk, noise_frames = range(-2, 3), 10000, 1000, 1000
     if args.frames:
         frames = args.frames
         chunk = min(chunk, frames)

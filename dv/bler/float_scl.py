@@ -78,13 +78,14 @@ MINSUM = Rules(f_minsum, g, penalty_hard)
 FIXED = Rules(f_minsum, g_saturated, penalty_hard)
 
 
-def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, distributed=True):
+def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, distributed=True, margin=None):
     """Decode a batch of frames (B, N) and return found, RNTI index and payload bits.
 
     rnti holds the job's RNTIs of every frame (B, R), -1 where unused. With distributed the CRC
     is checked bit by bit as in the bit-exact decoder: a failed path keeps its lane and metric
     with an empty mask, and a frame aborts once every path has failed. Without it only the
-    final list is checked.
+    final list is checked. With a margin, the best passing path is reported only when its metric
+    is within the margin of the list's best, as in the bit-exact decoder.
     """
     code = tab.code
     n_log, a = code.n_log, code.a
@@ -178,5 +179,7 @@ def decode(llr_d, tab, rnti, list_size=LIST, rules=EXACT, distributed=True):
     passed = crc_ok & np.isfinite(pm) & ~aborted[:, None]
     best = np.argmin(np.where(passed, pm, np.inf), axis=1)
     found = passed[np.arange(frames), best]
+    if margin is not None:
+        found &= pm[np.arange(frames), best] - pm.min(axis=1) <= margin
     rnti_idx = np.argmax(rnti_alive[np.arange(frames), best], axis=1)
     return found, rnti_idx, payload[np.arange(frames), best]

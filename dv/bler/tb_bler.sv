@@ -13,6 +13,7 @@ module tb_bler;
   string out_path;
   string line_text;
   line_t line[2][LEVELS];
+  int nodes;
   int in_fd;
   int out_fd;
   int frames;
@@ -37,6 +38,9 @@ module tb_bler;
         end
       end
     end
+
+    // +NODES=0 decodes leaf by leaf, for the cross-check against the integer float decoder
+    if (!$value$plusargs("NODES=%d", nodes)) nodes = 1;
 
     if (!$value$plusargs("IN=%s", in_path) || !$value$plusargs("OUT=%s", out_path)) begin
       $display("TEST bler FAIL: +IN= and +OUT= are needed");
@@ -101,7 +105,8 @@ module tb_bler;
 
       // list 2 and list 8 on their own lines, the adaptive list is put together from the two
       for (int size = 0; size < 2; size++) begin
-        pass[size] = ref_decode_pass(code, d, size == 1, rnti_count, rnti, line[size][level_idx]);
+        pass[size] = ref_decode_pass(code, d, size == 1, rnti_count, rnti, line[size][level_idx],
+                                     nodes != 0);
       end
 
       $fwrite(out_fd, "%0d", frame);
@@ -116,7 +121,8 @@ module tb_bler;
 
     if (in_fd != 0) $fclose(in_fd);
     if (out_fd != 0) $fclose(out_fd);
-    if (failed == 0) $display("TEST bler PASS: %0d frames", frames);
+    if (failed == 0)
+      $display("TEST bler PASS: %0d frames, DETECT_MARGIN %0d", frames, DETECT_MARGIN);
     $finish;
   end
 
