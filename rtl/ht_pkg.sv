@@ -127,8 +127,8 @@ package ht_pkg;
   localparam int NODE_BITS_MAX = 2 ** RATE1_MAX_LOG;
   localparam int NODE_BITS_W = $clog2(NODE_BITS_MAX + 1);
 
-  // a path that passes the crc is reported only when its metric is within this of the list's best
-  localparam int DETECT_MARGIN = 48;
+  // rejects noiseless one-bit RNTI neighbours, which sit at least 32 above the list's best metric
+  localparam int DETECT_MARGIN = 31;
 
   typedef enum logic [2:0] {
     ST_NOT_FOUND = 3'd0,
@@ -167,7 +167,7 @@ package ht_pkg;
     logic [15:0] slope;
   } line_t;
 
-  // line for an unwritten line word, by list size (0 for 2, 1 for 8) and level index
+  // by list size (0 for 2, 1 for 8) and level, left open because noise metrics stay below a DCI's
   localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{default: '{default: line_t'(LINE_DEFAULT)}};
 
   // job header handed to the search unit at job start
