@@ -29,7 +29,7 @@ FLOAT_BATCH = 200
 NOISE_LSBS = 6.0
 SEED = 20
 CHECK_FRAMES = 200
-NEIGHBOUR_SHARE = 2
+NEIGHBOUR_SHARE = 4
 NOISELESS_PAYLOADS = 8
 NOISE_PAYLOADS = (40, 60)
 NOISE_RNTI_COUNTS = (1, 4)
@@ -281,9 +281,10 @@ def noise_task(task):
     return part
 
 
-# Noiseless one-bit neighbours of the job's RNTI, on every RNTI bit, at two amplitudes. Every
-# path of the list pays nothing on a noiseless frame except where it leaves the sent codeword,
-# so the metric reported for a neighbour path that passes the CRC is its excess over the list.
+# Noiseless one-bit neighbours of the job's RNTI, on every RNTI bit, at the LLR amplitude of the
+# level's design point and at full scale. Every path of the list pays nothing on a noiseless
+# frame except where it leaves the sent codeword, so the metric reported for a neighbour path
+# that passes the CRC is its excess over the list's best.
 def noiseless_task(task):
     point, amplitude, binary, work, lines = task
     rng = np.random.default_rng([SEED, 13, point.level, point.a, amplitude])
