@@ -33,6 +33,10 @@ NEIGHBOUR_SHARE = 4
 NOISELESS_PAYLOADS = 8
 NOISE_PAYLOADS = (40, 60)
 NOISE_RNTI_COUNTS = (1, 4)
+OPERATING_PAYLOADS = (39, 57)
+OPERATING_DROPS_DB = (0.0, 1.0, 3.0)
+OPERATING_CHUNK = 250
+OFFSET_MAX = 0xFFFF
 PASS_FIELDS = ("found", "crc_abort", "line_abort", "in_line", "rnti_idx", "metric", "depth",
                "payload")
 
@@ -356,6 +360,185 @@ def self_check(binary, out):
                          f"{point.name}, L={list_size}, frames {np.flatnonzero(~same)[:8]}")
 
 
+# Line words at one operating point, as software writes them for a CORESET of known SNR.
+# Signal frames are judged against the same frames under open lines, and each word is also
+# lowered on its own to the least offset that still loses no DCI, which gives its headroom.
+def line_words(text):
+    words = [int(text[8 * w:8 * w + 8], 16) for w in range(2 * len(hc.LEVELS))]
+    return [[(words[size * len(hc.LEVELS) + g] >> 16, words[size * len(hc.LEVELS) + g] & 0xFFFF)
+             for g in range(len(hc.LEVELS))] for size in range(2)]
+
+
+def line_text(words):
+    return "".join(f"{o << 16 | s:08x}" for size in words for o, s in size)
+
+
+def operating_frames(level, a, drop_db, chunk, frames, sigma, scale):
+    es_n0_db = -20.0 * math.log10(sigma) - drop_db
+    rng = np.random.default_rng([SEED, 36, level, a, round(100 * drop_db), chunk])
+    encoder = Encoder(a, level)
+    payload = rng.integers(0, 2, (frames, a))
+    rnti = rng.integers(1, 1 << hc.RNTI_BITS, frames)
+    y = qpsk_awgn(encoder(payload, rnti), es_n0_db, rng)
+    return quantize(y, scale), rnti[:, None], [hc.payload_to_int(row) for row in payload]
+
+
+# per frame, whether the list-2 word or the list-8 word ends a pass that open lines carry on
+def operating_task(task):
+    level, a, drop_db, chunk, frames, sigma, scale, binary, work, candidates = task
+    q, rnti, tx = operating_frames(level, a, drop_db, chunk, frames, sigma, scale)
+    runs = [run_bitexact(binary, Path(work), a, level, q, rnti, text)
+            for text in (NO_LINES, *candidates)]
+    open_adaptive = runs[0][ADAPTIVE]
+    right = open_adaptive["found"] & (open_adaptive["rnti_idx"] == 0) & np.array(
+        [x == z for x, z in zip(open_adaptive["payload"], tx)])
+    needs8 = right & open_adaptive["rerun"]
+    result = {"key": (level, a, drop_db), "frames": frames, "right": int(right.sum()),
+              "bound": (int(right.sum()), int(needs8.sum())), "lost": [], "fail": []}
+    for run in runs[1:]:
+        list2, list8 = run["passes"]
+        fail2 = right & (list2["line_abort"] | ~list2["in_line"])
+        fail8 = needs8 & list8["line_abort"]
+        got = run[ADAPTIVE]
+        kept = got["found"] & (got["rnti_idx"] == 0) & np.array(
+            [x == z for x, z in zip(got["payload"], tx)])
+        result["lost"].append(int((right & ~kept).sum()))
+        result["fail"].append((int(fail2.sum()), int(fail8.sum())))
+    return result
+
+
+def operating_noise_task(task):
+    level, a, rnti_count, chunk, frames, sigma, scale, binary, work, text = task
+    rng = np.random.default_rng([SEED, 37, level, a, rnti_count, chunk])
+    code = hc.code_params(a, level)
+    y = sigma * rng.standard_normal((frames, code.e))
+    rnti = rng.integers(1, 1 << hc.RNTI_BITS, (frames, rnti_count))
+    got = run_bitexact(binary, Path(work), a, level, quantize(y, scale), rnti, text)[ADAPTIVE]
+    return {"key": (level, a, rnti_count), "frames": frames, "k": code.k,
+            "found": int(got["found"].sum()), "reruns": int(got["rerun"].sum()),
+            "aborts": int(got["aborts"].sum()), "abort_depth": int(got["abort_depth"].sum())}
+
+
+def operating_point(args, binary, work):
+    sigma, scale = args.point
+    words = line_words(args.lines)
+    frames = args.frames or 1000
+    chunks = [(c, min(OPERATING_CHUNK, frames - c)) for c in range(0, frames, OPERATING_CHUNK)]
+    cells = [(level, a) for level in hc.LEVELS for a in OPERATING_PAYLOADS
+             if hc.code_valid(a, level)]
+    lines = [f"line words at sigma {sigma} per coded bit, LLR scale {scale}, adaptive list"]
+    lines.append("  size  level  offset  slope")
+    for size, list_size in enumerate((2, fs.LIST)):
+        for g, level in enumerate(hc.LEVELS):
+            lines.append(f"  line {list_size} {level} {words[size][g][0]} {words[size][g][1]}")
+    lines.append("")
+    missed = []
+
+    def tasks(drop_db, candidates):
+        return [(level, a, drop_db, c, n, sigma, scale, binary,
+                 work / f"op_{level}_{a}_{round(10 * drop_db)}_{c}", candidates)
+                for level, a in cells for c, n in chunks]
+
+    with Pool(args.jobs) as pool:
+        # DCIs at the operating point and below it
+        lines.append("DCIs found under open lines and lost to the line words")
+        lines.append("  level   A  SNR drop dB  frames  found open  lost")
+        for drop_db in OPERATING_DROPS_DB:
+            total = {}
+            for part in pool.map(operating_task, tasks(drop_db, [args.lines])):
+                cell = total.setdefault(part["key"], [0, 0, 0])
+                cell[0] += part["frames"]
+                cell[1] += part["right"]
+                cell[2] += part["lost"][0]
+            for key in sorted(total):
+                lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:12.1f} {total[key][0]:7d} "
+                             f"{total[key][1]:11d} {total[key][2]:5d}")
+            lost = sum(cell[2] for cell in total.values())
+            name = f"DCIs lost to the line words, SNR drop {drop_db} dB"
+            if drop_db == 0.0:
+                ok = lost == 0
+                lines.append(f"{name}: {lost}, target none, {verdict(ok)}")
+                if not ok:
+                    missed.append(f"{name}: {lost}")
+            else:
+                lines.append(f"{name}: {lost}, for information")
+        lines.append("")
+
+        # least offset of each word that loses no DCI, every word lowered at once
+        low = [[0] * len(hc.LEVELS) for _ in range(2)]
+        high = [[o for o, _ in size] for size in words]
+        bound = {}
+        first = True
+        while any(low[size][g] < high[size][g] for size in range(2)
+                  for g in range(len(hc.LEVELS))):
+            trial = [[((low[size][g] + high[size][g]) // 2, words[size][g][1])
+                      for g in range(len(hc.LEVELS))] for size in range(2)]
+            fails = {}
+            for part in pool.map(operating_task, tasks(0.0, [line_text(trial)])):
+                cell = fails.setdefault(part["key"][0], [0, 0])
+                cell[0] += part["fail"][0][0]
+                cell[1] += part["fail"][0][1]
+                if first:
+                    cell = bound.setdefault(part["key"][0], [0, 0])
+                    cell[0] += part["bound"][0]
+                    cell[1] += part["bound"][1]
+            first = False
+            for size in range(2):
+                for g, level in enumerate(hc.LEVELS):
+                    if low[size][g] >= high[size][g]:
+                        continue
+                    if fails[level][size] == 0:
+                        high[size][g] = trial[size][g][0]
+                    else:
+                        low[size][g] = trial[size][g][0] + 1
+        lines.append("headroom of each word over the least offset that loses no DCI at the "
+                     "operating point")
+        lines.append("  size  level  DCIs that bound it  offset  least offset  headroom")
+        for size, list_size in enumerate((2, fs.LIST)):
+            for g, level in enumerate(hc.LEVELS):
+                offset = words[size][g][0]
+                count = bound.get(level, (0, 0))[size]
+                lines.append(f"  {list_size:4d} {level:6d} {count:19d} {offset:7d} "
+                             f"{high[size][g]:13d} {offset - high[size][g]:9d}")
+        lines.append("")
+
+        # noise-only candidates
+        noise_tasks = [(level, a, count, c, min(250, frames), sigma, scale, binary,
+                        work / f"opnoise_{level}_{a}_{count}_{c}", args.lines)
+                       for level, a in cells for count in NOISE_RNTI_COUNTS
+                       for c in range(max(frames // 250, 1))]
+        noise = {}
+        for part in pool.map(operating_noise_task, noise_tasks):
+            cell = noise.setdefault(part["key"], {"frames": 0, "k": part["k"], "found": 0,
+                                                  "reruns": 0, "aborts": 0, "abort_depth": 0})
+            for field in ("frames", "found", "reruns", "aborts", "abort_depth"):
+                cell[field] += part[field]
+    lines.append("noise-only candidates under the line words")
+    lines.append("  level   A  RNTIs  frames  found  reruns  aborts  depth/K at abort")
+    for key in sorted(noise):
+        cell = noise[key]
+        depth = cell["abort_depth"] / max(cell["aborts"], 1) / cell["k"]
+        lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:6d} {cell['frames']:7d} "
+                     f"{cell['found']:6d} {cell['reruns']:7d} {cell['aborts']:7d} {depth:17.3f}")
+
+    def depth_figure(name, parts):
+        aborts = sum(p["aborts"] for p in parts)
+        depth = sum(p["abort_depth"] / p["k"] for p in parts) / max(aborts, 1)
+        found = sum(p["found"] for p in parts)
+        ok = aborts > 0 and depth < TARGET_DEPTH and found == 0
+        lines.append(f"{name}: {100 * depth:.1f}% of the information bits over {aborts} aborted "
+                     f"passes, {found} found, target under {100 * TARGET_DEPTH:.0f}% and none "
+                     f"found, {verdict(ok)}")
+        if not ok:
+            missed.append(f"{name}: {100 * depth:.1f}%, {found} found")
+
+    for level in hc.LEVELS:
+        depth_figure(f"noise-only candidates, level {level}",
+                     [p for key, p in noise.items() if key[0] == level])
+    depth_figure("noise-only candidates, every level", list(noise.values()))
+    return lines, missed
+
+
 def build(out):
     binary = out / "obj" / "Vtb_bler"
     command = [
@@ -510,6 +693,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--frames", type=int, help="signal frames per Es/N0 step")
     parser.add_argument("--lines", help="ten line words in hex in place of the defaults")
+    parser.add_argument("--point", nargs=2, type=float, metavar=("SIGMA", "SCALE"),
+                        help="judge the --lines words at one operating point in place of the sweep")
     parser.add_argument("--all-floats", action="store_true",
                         help="add the float decoders that split the gap")
     args = parser.parse_args()
@@ -520,6 +705,21 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     binary = build(out)
     self_check(binary, work)
+
+    if args.point:
+        if not args.lines:
+            sys.exit("--point needs --lines")
+        lines, missed = operating_point(args, binary, work)
+        lines.append(f"run time {(time.time() - start) / 60:.1f} min")
+        report = "\n".join(lines)
+        print(report)
+        (out / "bler.txt").write_text(report + "\n")
+        for line in missed:
+            print(f"BLER FAIL: {line}")
+        if missed:
+            sys.exit(1)
+        print("BLER PASS (operating point)")
+        return
 
     floats = list(FLOATS) if args.all_floats else [REFERENCE]
     names = [*MODES, *floats]
