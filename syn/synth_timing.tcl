@@ -64,7 +64,63 @@ puts $out [format "%-30s %12.1f" "total negative slack (ps)" [expr {min($tns, 0.
 puts $out [format "%-30s %12d" "failing endpoints" $failing]
 puts $out ""
 close $out
+# rows for the results table of the readme
+proc commas {value} {
+  set text [format %.0f $value]
+  while {[regsub {^(-?\d+)(\d{3})} $text {\1,\2} text]} {}
+  return $text
+}
+
+set design [expr {$::env(DESIGN_NAME) == "ht_top" ? "full design" : $::env(DESIGN_NAME)}]
+set sign [expr {$wns >= 0 ? "+" : ""}]
+set out [open $report a]
+puts $out "| cells, $design before placement | | [commas $count(cells)] | `make synth` |"
+puts $out "| flip-flops | | [commas $count(flops)] | `make synth` |"
+puts $out "| clock gates | | [commas $count(gates)] | `make synth` |"
+puts $out "| cell area / macro area | | [commas $cell_area] µm² / [commas $macro_area] µm² | `make synth` |"
+puts $out "| worst setup slack at [commas $period] ps, slow corner, before placement\
+  | no negative slack | $sign[commas $wns] ps | `make synth` |"
+puts $out ""
+close $out
+
 report_checks -path_delay max -scenes WC -group_path_count 10 -format end >> $report
+
+# flops behind each clock gate, through any buffers on the gated clock
+proc gated_flops {net} {
+  set flops 0
+  foreach iterm [$net getITerms] {
+    if {![$iterm isInputSignal]} {
+      continue
+    }
+    set inst [$iterm getInst]
+    switch -glob [[$inst getMaster] getName] {
+      DFF* - SDF* - ASYNC_DFF* { incr flops }
+      BUF* - HB* {
+        foreach out [$inst getITerms] {
+          if {[$out isOutputSignal] && [$out getNet] != "NULL"} {
+            incr flops [gated_flops [$out getNet]]
+          }
+        }
+      }
+    }
+  }
+  return $flops
+}
+
+set out [open $::env(SYNTH_GATES) w]
+foreach inst [$block getInsts] {
+  if {![string match ICG* [[$inst getMaster] getName]]} {
+    continue
+  }
+  set flops 0
+  foreach iterm [$inst getITerms] {
+    if {[$iterm isOutputSignal] && [$iterm getNet] != "NULL"} {
+      set flops [gated_flops [$iterm getNet]]
+    }
+  }
+  puts $out "[$inst getName] $flops"
+}
+close $out
 
 # full paths of the worst endpoints
 report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout capacitance slew} \
