@@ -1,21 +1,46 @@
+SHELL := /bin/bash
 PROJECT_ROOT := $(abspath ..)
 TOP ?= ht_top
 WORK := $(PROJECT_ROOT)/build/$(if $(filter ht_top,$(TOP)),syn,syn_$(TOP))
+PYTHON ?= python3
+NUM_CORES ?= 4
 
 export TMPDIR := /tmp
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-	WORK_HOME=$(WORK) PROJECT_ROOT=$(PROJECT_ROOT) TOP=$(TOP) NUM_CORES=4
+	WORK_HOME=$(WORK) PROJECT_ROOT=$(PROJECT_ROOT) TOP=$(TOP) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth clean
+.PHONY: synth gate-flops layout pnr pnr-check clean flow-home
+
+flow-home:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 # synthesis, then timing of the netlist before placement at the slow corner
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+synth: flow-home
 	$(ORFS) synth
 	SYNTH_REPORT=$(WORK)/synth_report.txt SYNTH_PATHS=$(WORK)/synth_paths.txt \
+	  SYNTH_GATES=$(WORK)/synth_gates.txt \
 	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	@cat $(WORK)/synth_report.txt
+	$(MAKE) --no-print-directory gate-flops
+
+# FLOPS of every ht_clkgate against the flops behind its cell, after make synth
+gate-flops:
+	$(PYTHON) gate_flops.py --top $(TOP) --files $(PROJECT_ROOT)/rtl/ht.f \
+	  --gates $(WORK)/synth_gates.txt | tee $(WORK)/synth_gate_flops.txt; exit $${PIPESTATUS[0]}
+
+# stock flow from floorplan to the final report
+layout: flow-home
+	$(ORFS) finish
+
+# routed nets and slack per corner of the final database, then the pass or fail verdict
+pnr-check: flow-home
+	PNR_REPORT=$(WORK)/pnr_corners.txt $(ORFS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
+	  RUN_LOG_NAME_STEM=6_3_corners
+	$(PYTHON) pnr/check_pnr.py --work $(WORK) --design $(TOP)
+
+pnr: layout
+	$(MAKE) pnr-check
 
 clean:
 	rm -rf $(WORK)
