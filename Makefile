@@ -24,7 +24,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --build-jobs $(JOBS) -CFLAGS -O1
 UNITS := frozen pmsort sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit mutants synth bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit mutants synth pnr gates power bler crosscheck clean
 
 all: lint elab test
 
@@ -112,6 +112,59 @@ mutants: vectors
 # outside CI
 synth:
 	$(MAKE) -C syn synth
+
+# layout of one unit, see syn/config.mk
+PNR_TOP ?= ht_bus
+pnr:
+	$(MAKE) -C syn pnr TOP=$(PNR_TOP)
+
+# gate level: the ht_bus ports of one top-level test, replayed on the laid-out ht_bus netlist
+GATES_TEST ?= target36
+GATES_DIR := $(BUILD)/gates
+GATES_NETLIST ?= $(BUILD)/syn_ht_bus/results/asap7/ht_bus/base/6_final.v
+GATES_TAP := $(GATES_DIR)/$(GATES_TEST).tap
+ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+$(GATES_DIR)/tap/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/gates/ht_bus_tap.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(PARAMS_default) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) \
+	  dv/gates/ht_bus_tap.sv --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(GATES_TAP): $(GATES_DIR)/tap/Vht_tb vectors
+	@args=$$(awk '$$1 == "$(GATES_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
+	test -n "$$(awk '$$1 == "$(GATES_TEST)"' dv/tests/testlist.txt)" \
+	  || { echo "$(GATES_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
+	$(GATES_DIR)/tap/Vht_tb +TEST=$(GATES_TEST) $$args +TAP=$@.tmp +verilator+rand+reset+2 \
+	  +verilator+seed+7 > $(GATES_DIR)/$(GATES_TEST).rtl.log 2>&1; \
+	grep -q "^TEST $(GATES_TEST) PASS" $(GATES_DIR)/$(GATES_TEST).rtl.log \
+	  || { tail -20 $(GATES_DIR)/$(GATES_TEST).rtl.log; exit 1; }
+	mv $@.tmp $@
+
+# from X, control outputs must be known after reset and equal the rtl's; from a random state
+# of every flip-flop, every output must equal the rtl's
+GATES_SIM = iverilog -g2012 -s ht_gates_tb dv/gates/ht_gates_tb.sv dv/gates/fakeram7_256x32.v \
+	$(GATES_NETLIST) $(ASAP7_MODELS)
+
+gates: $(GATES_TAP)
+	@test -f $(GATES_NETLIST) || { echo "no netlist $(GATES_NETLIST), run make pnr"; exit 1; }
+	$(PYTHON) dv/gates/flop_init.py $(GATES_NETLIST) $(GATES_DIR)/flop_init.vh
+	$(GATES_SIM) -o $(GATES_DIR)/sim_x > $(GATES_DIR)/iverilog_x.log 2>&1 \
+	  || { tail -30 $(GATES_DIR)/iverilog_x.log; exit 1; }
+	$(GATES_SIM) -DFLOP_INIT -I $(GATES_DIR) -o $(GATES_DIR)/sim_init > $(GATES_DIR)/iverilog_init.log 2>&1 \
+	  || { tail -30 $(GATES_DIR)/iverilog_init.log; exit 1; }
+	vvp -n $(GATES_DIR)/sim_x +TRACE=$(GATES_TAP) +CONTROL_ONLY > $(GATES_DIR)/$(GATES_TEST).x.log 2>&1 & \
+	vvp -n $(GATES_DIR)/sim_init +TRACE=$(GATES_TAP) +VCD=$(GATES_DIR)/$(GATES_TEST).vcd \
+	  > $(GATES_DIR)/$(GATES_TEST).init.log 2>&1; wait
+	@tail -n 3 $(GATES_DIR)/$(GATES_TEST).x.log $(GATES_DIR)/$(GATES_TEST).init.log
+	@grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).x.log && \
+	  grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).init.log
+
+# report_power on the laid-out ht_bus with the activity of the gate-level run
+power:
+	$(MAKE) -C syn power TOP=ht_bus POWER_VCD=$(abspath $(GATES_DIR)/$(GATES_TEST).vcd) \
+	  POWER_SCOPE=ht_gates_tb/u_dut
 
 SIONNA_VENV := $(BUILD)/vectors/venv
 

@@ -1,0 +1,33 @@
+// behaves as the flop model of ht_ram_sp: read data changes only on a read
+module fakeram7_256x32 (
+    input             clk,
+    input             ce_in,
+    input             we_in,
+    input      [ 7:0] addr_in,
+    input      [31:0] wd_in,
+    output reg [31:0] rd_out
+);
+
+  reg [31:0] mem[0:255];
+  integer i;
+
+`ifdef FLOP_INIT
+  integer seed = 1;
+  initial for (i = 0; i < 256; i = i + 1) mem[i] = $random(seed);
+`endif
+
+  always @(posedge clk) begin
+    if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in === 1'b1 && we_in === 1'b0 && ^addr_in !== 1'bx) begin
+      rd_out <= mem[addr_in];
+    end else if (ce_in !== 1'b0) begin
+      // unknown control spoils the read data, and every word if a write is possible
+      rd_out <= 32'bx;
+      if (we_in !== 1'b0) begin
+        for (i = 0; i < 256; i = i + 1) mem[i] <= 32'bx;
+      end
+    end
+  end
+
+endmodule
