@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
 	WORK_HOME=$(WORK) PROJECT_ROOT=$(PROJECT_ROOT) TOP=$(TOP) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth gate-flops layout pnr pnr-check clean flow-home
+.PHONY: synth gate-flops layout pnr pnr-check power clean flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -41,6 +41,13 @@ pnr-check: flow-home
 
 pnr: layout
 	$(MAKE) pnr-check
+
+# power of the laid-out unit with the activity of a gate-level simulation
+power: flow-home
+	@test -f "$(POWER_VCD)" || { echo "no activity file '$(POWER_VCD)'"; exit 1; }
+	POWER_VCD=$(abspath $(POWER_VCD)) POWER_SCOPE=$(POWER_SCOPE) POWER_REPORT=$(WORK)/power.txt \
+	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/pnr/power.tcl RUN_LOG_NAME_STEM=6_4_power
+	@cat $(WORK)/power.txt
 
 clean:
 	rm -rf $(WORK)
