@@ -1,4 +1,7 @@
 export PLATFORM = asap7
+
+# make pnr lays out one unit (ht_bus). The full design has about 600,000 cells, far past the
+# 40,000 above which the specification allows layout unit by unit.
 TOP ?= ht_top
 export DESIGN_NAME = $(TOP)
 export DESIGN_NICKNAME = $(TOP)
