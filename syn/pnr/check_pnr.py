@@ -47,11 +47,11 @@ def read_corners(path):
             if value == "none":
                 raise ReportError(f"{path.name}: no timed path for {check} at {corner}")
             slack[(check, corner)] = (float(value), int(failing))
-        elif words[0] in ("design", "parasitics", "signal_nets", "unrouted_nets"):
+        elif words[0] in ("design", "parasitics", "cells", "cell_area", "signal_nets", "unrouted_nets"):
             fields[words[0]] = " ".join(words[1:])
         else:
             raise ReportError(f"{path.name}: unparsed line '{line}'")
-    for key in ("design", "parasitics", "signal_nets", "unrouted_nets"):
+    for key in ("design", "parasitics", "cells", "cell_area", "signal_nets", "unrouted_nets"):
         if key not in fields:
             raise ReportError(f"{path.name} has no {key} line")
     for corner in CORNERS:
@@ -110,14 +110,16 @@ def main():
             failures.append(f"{check} slack {value} ps at {corner}, {failing} failing endpoints")
 
     print(f"{args.design} layout, {fields['parasitics']} parasitics")
-    print(f"{'instances (cells, macros)':34s} {cells} ({stdcells}, {macros})")
-    print(f"{'instance area (um2)':34s} {area:.1f}")
-    print(f"{'signal nets, unrouted':34s} {fields['signal_nets']}, {fields['unrouted_nets']}")
-    print(f"{'router DRC violations':34s} {drc}")
+    print(f"{'logic cells, macros':36s} {fields['cells']}, {macros}")
+    print(f"{'logic cell area (um2)':36s} {fields['cell_area']}")
+    print(f"{'instances with tap and filler cells':36s} {cells} ({stdcells} standard cells)")
+    print(f"{'instance area (um2)':36s} {area:.1f}")
+    print(f"{'signal nets, unrouted':36s} {fields['signal_nets']}, {fields['unrouted_nets']}")
+    print(f"{'router DRC violations':36s} {drc}")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             value, failing = slack[(check, corner)]
-            print(f"{f'worst {check} slack {corner} (ps)':34s} {value:.1f} ({failing} failing)")
+            print(f"{f'worst {check} slack {corner} (ps)':36s} {value:.1f} ({failing} failing)")
 
     for failure in failures:
         print(f"FAIL: {failure}")

@@ -28,6 +28,20 @@ foreach net [$block getNets] {
   }
 }
 
+# logic cells, without tap, filler and decap cells
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock] || [string match {TAPCELL*} [$master getName]]
+      || [string match {FILLER*} [$master getName]] || [string match {DECAP*} [$master getName]]} {
+    continue
+  }
+  incr cells
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
 proc worst {scene delay} {
   set worst ""
   foreach path [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack] {
@@ -48,6 +62,8 @@ proc failing {scene delay} {
 set out [open $::env(PNR_REPORT) w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "parasitics $parasitics"
+puts $out "cells $cells"
+puts $out "cell_area [format %.1f $cell_area]"
 puts $out "signal_nets $nets"
 puts $out "unrouted_nets $open_nets"
 foreach scene $::env(CORNERS) {
