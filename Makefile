@@ -148,6 +148,7 @@ GATES_SIM = iverilog -g2012 -s ht_gates_tb dv/gates/ht_gates_tb.sv dv/gates/fake
 	$(GATES_NETLIST) $(ASAP7_MODELS)
 
 gates: $(GATES_TAP)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATES_NETLIST) || { echo "no netlist $(GATES_NETLIST), run make pnr"; exit 1; }
 	$(PYTHON) dv/gates/flop_init.py $(GATES_NETLIST) $(GATES_DIR)/flop_init.vh
 	$(GATES_SIM) -o $(GATES_DIR)/sim_x > $(GATES_DIR)/iverilog_x.log 2>&1 \

@@ -29,7 +29,7 @@ gate-flops:
 	$(PYTHON) gate_flops.py --top $(TOP) --files $(PROJECT_ROOT)/rtl/ht.f \
 	  --gates $(WORK)/synth_gates.txt | tee $(WORK)/synth_gate_flops.txt; exit $${PIPESTATUS[0]}
 
-# stock flow from floorplan to the final report
+# stock flow from synthesis to the final report
 layout: flow-home
 	$(ORFS) finish
 
