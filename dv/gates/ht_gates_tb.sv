@@ -213,6 +213,7 @@ module ht_gates_tb;
   integer unknown;
   integer reset_cycles;
   integer released;
+  integer sampled_reset;
   integer hdr_loaded;
   integer control_only;
   reg [8*256-1:0] path;
@@ -237,57 +238,73 @@ module ht_gates_tb;
     end
   endtask
 
-  // control outputs low in reset and known ever after, data outputs as the rtl while qualified
+  // control outputs low once reset is sampled and known ever after, data outputs as the rtl
+  // while qualified
   task automatic check;
     begin
       if (reset_cycles > 0) begin
         if (^o_axil_awready === 1'bx) is_unknown("o_axil_awready");
-        else if (!i_rst_n && o_axil_awready !== 1'b0) mismatch("o_axil_awready in reset");
+        else if (!i_rst_n && sampled_reset && o_axil_awready !== 1'b0)
+          mismatch("o_axil_awready in reset");
         else if (released && o_axil_awready !== expect_axil_awready) mismatch("o_axil_awready");
         if (^o_axil_wready === 1'bx) is_unknown("o_axil_wready");
-        else if (!i_rst_n && o_axil_wready !== 1'b0) mismatch("o_axil_wready in reset");
+        else if (!i_rst_n && sampled_reset && o_axil_wready !== 1'b0)
+          mismatch("o_axil_wready in reset");
         else if (released && o_axil_wready !== expect_axil_wready) mismatch("o_axil_wready");
         if (^o_axil_bvalid === 1'bx) is_unknown("o_axil_bvalid");
-        else if (!i_rst_n && o_axil_bvalid !== 1'b0) mismatch("o_axil_bvalid in reset");
+        else if (!i_rst_n && sampled_reset && o_axil_bvalid !== 1'b0)
+          mismatch("o_axil_bvalid in reset");
         else if (released && o_axil_bvalid !== expect_axil_bvalid) mismatch("o_axil_bvalid");
         if (^o_axil_arready === 1'bx) is_unknown("o_axil_arready");
-        else if (!i_rst_n && o_axil_arready !== 1'b0) mismatch("o_axil_arready in reset");
+        else if (!i_rst_n && sampled_reset && o_axil_arready !== 1'b0)
+          mismatch("o_axil_arready in reset");
         else if (released && o_axil_arready !== expect_axil_arready) mismatch("o_axil_arready");
         if (^o_axil_rvalid === 1'bx) is_unknown("o_axil_rvalid");
-        else if (!i_rst_n && o_axil_rvalid !== 1'b0) mismatch("o_axil_rvalid in reset");
+        else if (!i_rst_n && sampled_reset && o_axil_rvalid !== 1'b0)
+          mismatch("o_axil_rvalid in reset");
         else if (released && o_axil_rvalid !== expect_axil_rvalid) mismatch("o_axil_rvalid");
         if (^o_irq === 1'bx) is_unknown("o_irq");
-        else if (!i_rst_n && o_irq !== 1'b0) mismatch("o_irq in reset");
+        else if (!i_rst_n && sampled_reset && o_irq !== 1'b0) mismatch("o_irq in reset");
         else if (released && o_irq !== expect_irq) mismatch("o_irq");
         if (^o_axi_arvalid === 1'bx) is_unknown("o_axi_arvalid");
-        else if (!i_rst_n && o_axi_arvalid !== 1'b0) mismatch("o_axi_arvalid in reset");
+        else if (!i_rst_n && sampled_reset && o_axi_arvalid !== 1'b0)
+          mismatch("o_axi_arvalid in reset");
         else if (released && o_axi_arvalid !== expect_axi_arvalid) mismatch("o_axi_arvalid");
         if (^o_axi_rready === 1'bx) is_unknown("o_axi_rready");
-        else if (!i_rst_n && o_axi_rready !== 1'b0) mismatch("o_axi_rready in reset");
+        else if (!i_rst_n && sampled_reset && o_axi_rready !== 1'b0)
+          mismatch("o_axi_rready in reset");
         else if (released && o_axi_rready !== expect_axi_rready) mismatch("o_axi_rready");
         if (^o_axi_awvalid === 1'bx) is_unknown("o_axi_awvalid");
-        else if (!i_rst_n && o_axi_awvalid !== 1'b0) mismatch("o_axi_awvalid in reset");
+        else if (!i_rst_n && sampled_reset && o_axi_awvalid !== 1'b0)
+          mismatch("o_axi_awvalid in reset");
         else if (released && o_axi_awvalid !== expect_axi_awvalid) mismatch("o_axi_awvalid");
         if (^o_axi_wvalid === 1'bx) is_unknown("o_axi_wvalid");
-        else if (!i_rst_n && o_axi_wvalid !== 1'b0) mismatch("o_axi_wvalid in reset");
+        else if (!i_rst_n && sampled_reset && o_axi_wvalid !== 1'b0)
+          mismatch("o_axi_wvalid in reset");
         else if (released && o_axi_wvalid !== expect_axi_wvalid) mismatch("o_axi_wvalid");
         if (^o_axi_bready === 1'bx) is_unknown("o_axi_bready");
-        else if (!i_rst_n && o_axi_bready !== 1'b0) mismatch("o_axi_bready in reset");
+        else if (!i_rst_n && sampled_reset && o_axi_bready !== 1'b0)
+          mismatch("o_axi_bready in reset");
         else if (released && o_axi_bready !== expect_axi_bready) mismatch("o_axi_bready");
         if (^o_cand_valid === 1'bx) is_unknown("o_cand_valid");
-        else if (!i_rst_n && o_cand_valid !== 1'b0) mismatch("o_cand_valid in reset");
+        else if (!i_rst_n && sampled_reset && o_cand_valid !== 1'b0)
+          mismatch("o_cand_valid in reset");
         else if (released && o_cand_valid !== expect_cand_valid) mismatch("o_cand_valid");
         if (^o_job_start === 1'bx) is_unknown("o_job_start");
-        else if (!i_rst_n && o_job_start !== 1'b0) mismatch("o_job_start in reset");
+        else if (!i_rst_n && sampled_reset && o_job_start !== 1'b0)
+          mismatch("o_job_start in reset");
         else if (released && o_job_start !== expect_job_start) mismatch("o_job_start");
         if (^o_fetch_ready === 1'bx) is_unknown("o_fetch_ready");
-        else if (!i_rst_n && o_fetch_ready !== 1'b0) mismatch("o_fetch_ready in reset");
+        else if (!i_rst_n && sampled_reset && o_fetch_ready !== 1'b0)
+          mismatch("o_fetch_ready in reset");
         else if (released && o_fetch_ready !== expect_fetch_ready) mismatch("o_fetch_ready");
         if (^o_chunk_valid === 1'bx) is_unknown("o_chunk_valid");
-        else if (!i_rst_n && o_chunk_valid !== 1'b0) mismatch("o_chunk_valid in reset");
+        else if (!i_rst_n && sampled_reset && o_chunk_valid !== 1'b0)
+          mismatch("o_chunk_valid in reset");
         else if (released && o_chunk_valid !== expect_chunk_valid) mismatch("o_chunk_valid");
         if (^o_rec_ready === 1'bx) is_unknown("o_rec_ready");
-        else if (!i_rst_n && o_rec_ready !== 1'b0) mismatch("o_rec_ready in reset");
+        else if (!i_rst_n && sampled_reset && o_rec_ready !== 1'b0)
+          mismatch("o_rec_ready in reset");
         else if (released && o_rec_ready !== expect_rec_ready) mismatch("o_rec_ready");
       end
 
@@ -411,6 +428,7 @@ module ht_gates_tb;
     unknown = 0;
     reset_cycles = 0;
     released = 0;
+    sampled_reset = 0;
     hdr_loaded = 0;
     control_only = $test$plusargs("CONTROL_ONLY");
     if (!$value$plusargs("TRACE=%s", path)) $fatal(1, "no +TRACE file");
@@ -516,6 +534,7 @@ module ht_gates_tb;
         @(posedge clk);
         #0.1;
         cycle = cycle + 1;
+        sampled_reset = !i_rst_n;
         if (!i_rst_n) reset_cycles = reset_cycles + 1;
       end
     end
