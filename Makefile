@@ -118,10 +118,11 @@ PNR_TOP ?= ht_bus
 pnr:
 	$(MAKE) -C syn pnr TOP=$(PNR_TOP)
 
-# gate level: the ht_bus ports of one top-level test, replayed on the laid-out ht_bus netlist
+# gate level: the ht_bus ports of one top-level test, replayed on the synthesized netlist of
+# the laid-out ht_bus. The simulation has no delays, so the netlist before the clock tree is used.
 GATES_TEST ?= target36
 GATES_DIR := $(BUILD)/gates
-GATES_NETLIST ?= $(BUILD)/syn_ht_bus/results/asap7/ht_bus/base/6_final.v
+GATES_NETLIST ?= $(BUILD)/syn_ht_bus/results/asap7/ht_bus/base/1_2_yosys.v
 GATES_TAP := $(GATES_DIR)/$(GATES_TEST).tap
 ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
