@@ -319,7 +319,7 @@ task test_random(output string why);
 endtask
 
 // cycles from doorbell to done for the 36-candidate job
-task test_target36(output string why);
+task test_target36(output string why, input bit check_cycles = 1'b1);
   job_c list[$];
   load_vectors(list, why);
   if (why != "") return;
@@ -336,7 +336,7 @@ task test_target36(output string why);
   measured_cycles = jobs[0].done_cycle - jobs[0].doorbell_cycle;
   $display("MEASURE target36_cycles %0d target 22000 %s", measured_cycles,
            (measured_cycles <= 22_000) ? "met" : "missed");
-  if (measured_cycles > 22_000)
+  if (check_cycles && measured_cycles > 22_000)
     tb_error($sformatf("target36: %0d cycles, target 22000", measured_cycles));
 endtask
 
@@ -404,7 +404,8 @@ task test_enable_fraction(output string why);
       ht_tb_gates_pkg::sample (vif.cycle);
     end
   join_none
-  test_target36(why);
+  // the cycle target is judged by target36 alone
+  test_target36(why, 1'b0);
   sampling = 1'b0;
   if (why != "") return;
   start = jobs[0].doorbell_cycle;
