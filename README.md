@@ -3,9 +3,10 @@
 Houting-SCL is a CRC-aided successive-cancellation list decoder with blind
 search for 5G NR downlink control information. Software stages a job of up to
 48 PDCCH candidates and four RNTIs over AXI4-Lite. The block fetches the 6-bit
-LLRs of the CORESET over its AXI4 master, decodes every candidate at list size 8
-and writes one 16-byte record per candidate, in job order, to a ring in memory,
-followed by a level interrupt.
+LLRs of the CORESET over its AXI4 master, decodes every candidate at list size 2
+and, where a metric test allows, again at list size 8, and writes one 16-byte
+record per candidate, in job order, to a ring in memory, followed by a level
+interrupt.
 
 ```
  AXI4-Lite ─> ht_bus (registers, 4-slot job queue) ─job─> ht_search ─loads─> ht_ccecache <─chunks─ ht_bus (AXI read)
@@ -15,8 +16,10 @@ followed by a level interrupt.
                                                              │        │ tables 0/1                │
                                                              │        v                           v
                                                              └─pass─> ht_sclcore <──> ht_pmsort, ht_crcsel
+                                                                      (ht_sclpath, ht_sclsum,
+                                                                       ht_sclnode, ht_sclline)
                                                                          │ result
-             AXI write <── ht_bus (ring) <──records in job order── ht_search (reorder store, duplicates)
+             AXI write <── ht_bus (ring) <──records in job order── ht_search (rerun, reorder store, duplicates)
 ```
 
 ## Features
@@ -33,22 +36,34 @@ followed by a level interrupt.
 - Rate recovery with repetition combining, puncturing and shortening, and table
   builds of N, frozen set, interleaver roles and node classes in two tagged
   banks, both overlapped with the decoding of the previous candidate.
-- Decoder core of 8 path lanes with 64 f/g processing elements each, lazy copy
-  of path LLR memories through a pointer table, and bit-by-bit leaves.
+- Decoder core of 8 path lanes with 64 f/g processing elements each and lazy
+  copy of path LLR memories through a pointer table. Rate-0 nodes of any size
+  and repetition nodes up to 64 are decoded from penalty sums, rate-1 and SPC
+  nodes up to 16 by forks on their least reliable bits, with the information
+  bits of a node sent to the CRC checks at up to 16 a cycle.
 - Sort of the best 8 of 16 children by an all-pairs rank network in three
   stages, distributed CRC checks with a 4-bit RNTI mask per path, where a failed
-  path stays in the list so that the CRC keeps its power to detect noise, an
-  abort when every path has failed, and a metric line per aggregation level that
-  ends a pass when the best metric crosses it.
+  path stays in the list so that the CRC keeps its power to detect noise, and an
+  abort when every path has failed.
+- A detection margin: a path that passes the CRC is reported only within 31 of
+  the best metric of the list, so a DCI for an RNTI one bit away from a job
+  RNTI is not reported.
+- Adaptive list (build option `ADAPTIVE_EN`): every candidate is decoded at list
+  size 2 with lanes 2 to 7 gated off, and a pass that ends without a CRC match
+  is rerun at list size 8 when its best metric is still on or below its line.
+  A metric line per list size and aggregation level, a running sum checked at
+  the end of every leaf or node, ends a pass that crosses it.
 - Window order for cache reuse, in-order retirement through a reorder store and
-  duplicate suppression across overlapping candidates.
-- Clock gates on path lanes, LLR banks, table banks and unit datapaths.
+  duplicate suppression across overlapping candidates. A job table stays with
+  its job until the job's last record has retired.
+- Clock gates on path lanes, PE groups, LLR banks, table banks, job tables and
+  unit datapaths, driven one cycle ahead of use. Job statistics count passes,
+  reruns, aborts and the depth at abort.
 
-Not built yet: the node decoders (rate-0, rate-1, repetition and SPC), the
-adaptive list (`ADAPTIVE_EN` is accepted and has no effect: every candidate is
-decoded once at list size 8), default metric lines set from measurements (an
-unwritten line word never ends a pass), and the measurement of the flop-enable
-fraction. See the known issues.
+The default line words of the package never end a pass, because no line met
+the BLER target at the 1% BLER operating points and the abort-depth target
+together (see the known issues). Software sets the lines of a job for the SNR
+of its CORESET.
 
 ## Documents
 
@@ -57,6 +72,7 @@ fraction. See the known issues.
 | `doc/interface.rst` | ports, registers, job staging, LLR buffer, records, ring, interrupt, errors, ordering, job bound |
 | `doc/decoder.rst` | code construction, rate recovery and the decoding rules that decide every record |
 | `doc/bus.rst`, `doc/frontend.rst`, `doc/sclcore.rst`, `doc/pmsort.rst`, `doc/search.rst` | unit microarchitecture |
+| `doc/formal.rst` | the formal checks, their sizes, depths and results |
 | `doc/design_review.rst` | review findings, their fixes and covering tests |
 | `doc/testplan.rst` | tests and cover points |
 | `sw/ht_regs.h` | register header for software |
@@ -66,26 +82,38 @@ fraction. See the known issues.
 | Parameter of `ht_top` | Default | Meaning |
 |---|---|---|
 | `CACHE_EN` | 1 | CCE cache; without it every candidate fetches its own CCEs |
-| `ADAPTIVE_EN` | 1 | adaptive list, not built yet, no effect |
+| `ADAPTIVE_EN` | 1 | adaptive list; without it every candidate is decoded once at list size 8 |
 
 Sizes (`LIST`, `PE`, `NMAX`, `LLR_IN_W`, `LLR_W`, `PM_W`, `CAND_MAX`, `A_MAX`)
 are parameters of the package `rtl/ht_pkg.sv`. The file list is `rtl/ht.f`.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
+eqy, Icarus Verilog for the gate-level run, Python 3 with
 `dv/vectors/requirements.txt`, and the OpenROAD flow in `$FLOW_HOME` for
-synthesis. `.ci/run` installs the Python packages and runs the CI targets.
+synthesis and layout. `.ci/run` installs the Python packages and runs the CI
+targets.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the build without cache and adaptive list (waivers with reasons in `rtl/ht.vlt`) |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
-| `make test` | the test command: pytest on the code construction, then every unit and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
-| `make synth` | synthesis and timing before placement on ASAP7 at 575 MHz, outside CI |
-| `make bler` | block error rate of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 12 minutes, outside CI |
+| `make test` | the test command: pytest on the code construction, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
+| `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
+| `make formal` | SymbiYosys checks of the bus ports, the record path and the retirement bound at reduced sizes (`doc/formal.rst`) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the eqy proofs of the equivalent ones |
+| `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
+| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
+| `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
+| `make power` | OpenSTA `report_power` of the laid-out unit with the activity of `make gates`, outside CI |
+| `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
+
+The full design is about 700,000 cells before placement, far beyond what the
+flow routes on these machines in a working day, so `make pnr` lays out one unit
+at a time from the same `syn/config.mk` and `syn/constraint.sdc`. Only
+`ht_bus` has been run so far.
 
 ## Code construction and py3gpp
 
@@ -105,36 +133,56 @@ and the wording of the clauses is followed.
 
 ## Measured results
 
+Each figure names the make target that measured it. Tests run on the default
+build (`default.*`) and on the build without cache and adaptive list
+(`base.*`).
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| cycles of the 36-candidate job, default build | at most 22,000 | 40,222 (missed) | `make test` (`default.target36`) |
-| cycles of the 36-candidate job, build without cache | at most 22,000 | 40,205 (missed) | `make test` (`base.target36`) |
+| cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
+| cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 3.77% / 4.48% | `make test` (`enable_fraction`) |
+| mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
+| mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
+| noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
 | CCEs fetched for the 36-candidate job, with / without cache | each CCE once with the cache | 42 / 124 | `make test` (`cce_fetch_count`) |
-| Es/N0 gap to a floating-point CA-SCL decoder at 1% BLER, A = 40 at level 4 | at most 0.2 dB | 0.051 dB | `make bler` |
-| Es/N0 gap to a floating-point CA-SCL decoder at 1% BLER, A = 60 at level 8 | at most 0.2 dB | 0.056 dB | `make bler` |
-| noise-only candidates reported found, list size 8 | none | 0 of 4,000 | `make bler` |
-| mean depth at abort on noise-only candidates, default line | under 40% of the information bits | 70% (missed) | `make bler` |
-| cells, full design before placement | | 600,885 | `make synth` |
-| flip-flops | | 74,410 | `make synth` |
-| cell area / macro area | | 77,119 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement | no negative slack | +737 ps | `make synth` |
+| Es/N0 gap to floating-point CA-SCL at 1% BLER, A = 40 at level 4, adaptive list / list 8 alone | at most 0.2 dB | 0.082 / 0.082 dB | `make bler` |
+| Es/N0 gap to floating-point CA-SCL at 1% BLER, A = 60 at level 8, adaptive list / list 8 alone | at most 0.2 dB | 0.073 / 0.076 dB | `make bler` |
+| frames for a one-bit-neighbour RNTI reported found, A = 40 at level 4 / A = 60 at level 8 | not above the floating-point decoder | 11 / 0 of 12,500 (floating point 136 / 9) | `make bler` |
+| noise-only candidates reported found, every level | none | 0 of 20,000 | `make bler` |
+| noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
+| mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 93.5% / 95.9% | `make coverage` |
+| formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
+| mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 22 killed, 4 proved by eqy, 2 waived, 2 survive | `make mutants` |
+| mutants killed, rows M31 to M40 (node decoders and adaptive list) | every row | 8 killed, 2 survive | `make mutants` |
+SYNTHROWS
+| `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
+| `ht_bus` netlist replay of `target36` in Icarus | control outputs known after reset from X, outputs equal to the RTL from a random state | from X met; from a random state failed on the line defaults, see the known issues | `make gates` |
+| power of `ht_bus` after global route with the activity of that replay, slow / fast corner | reported, not targeted | 7.53 / 11.2 mW | `make power` |
 
-The BLER figures come from the bit-exact reference model on 40,000 frames per
-Es/N0 step, with the default metric line. The test suite shows the model and the
-RTL agree record for record on the same LLRs. The synthesis figures are from a
-run before the last changes to `ht_sclcore` and `ht_crcsel`, whose unit runs
-afterwards still showed positive slack.
+The BLER figures come from the bit-exact reference model on 10,000 frames per
+Es/N0 step, five steps per point. The test suite shows that the model and the
+RTL agree record for record on the same LLRs. The line words of
+`target36_lines` and `abort_depth_lines` are those software would write at that
+SNR (sigma 0.5 per coded bit, LLR scale 8): level 1 is left open and levels 2
+to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
+0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
+The flop count behind the enable fraction is FLOPSNOTE.
 
 ## Known issues
 
-Each failing test below runs in `make test` and is reported as a known issue.
+Failing tests run in `make test` and are listed with their reasons in
+`dv/tests/known_issues.txt`.
 
 | Issue | Reason |
 |---|---|
-| A noiseless DCI for RNTI 1235 is reported found for RNTI 1234 of the job (`crc_fail`, `ref.crc_fail`) | the two RNTIs differ only in the last RNTI bit, which the code carries on the last information leaf, so the two codewords differ in one coded bit and the list finds the other one; the test's expectation needs a rule for such RNTI pairs |
-| The 36-candidate job takes about 40,200 cycles against the target of 22,000 | node decoders and the adaptive list are not built; every pass is bit-by-bit at list size 8 |
-| Node decoders, adaptive list, default metric lines and the flop-enable fraction | not built or not measured yet |
-| Mean depth at abort on noise is 70% of the information bits against the target of 40% | the default line never ends a pass; lines written in the job bring it to 38% on the test vectors (`ref.line`), and defaults from BLER and abort-depth runs over mixed levels are not set yet |
-| Two deliberate test bugs (M20 and M27) are neither killed nor proved equivalent (`dv/tests/known_issues.txt`, `mutant.*`) | the reasons are given in the known issues; two more are waived with their reasons in the table |
-| Coverage, formal proofs, `make pnr` and the gate-level test | not built yet |
-| CI takes longer than the aim of ten minutes | mostly the mutant builds, one Verilator build of the testbench per mutant |
+| The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
+| Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
+| Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
+| Four deliberate test bugs (M20, M27, M36, M39) are neither killed nor proved equivalent | M20 changes no code that the block can be given, but its eqy proof did not finish; M27 is a real fault that Verilator's two-state select hides, and no four-state test was written; M36 and M39 are equivalent by reading (an unobservable reset value and two array entries that nothing uses), and no eqy proof was run |
+| `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
+| The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
+| Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
+| The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
+| CI takes longer than the aim of half an hour | CITIME |
