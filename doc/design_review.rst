@@ -228,4 +228,5 @@ running design, its tests and its synthesis results.
      - Software writes line words for the SNR of the CORESET. The package
        defaults stay open, because at the 1% BLER operating points no line
        separates noise from a DCI within the 0.2 dB allowance.
-     - ``target36``, ``abort_depth``, ``make bler``
+     - ``target36``, ``target36_lines``, ``abort_depth``,
+       ``abort_depth_lines``, ``make bler``

@@ -210,7 +210,8 @@ The staging window holds one job of 64 words. Word ``w`` is at offset
      - [15:0] slope in 1/256 per leaf, [31:16] offset; word 5 + 5 ``s`` + ``g``
        for list size 2 (``s`` = 0) or 8 (``s`` = 1) and level index ``g``
        (levels 1, 2, 4, 8, 16)
-     - no, 0xFFFF0000 when unwritten
+     - no, ``LINE_DEFAULTS`` of the package when unwritten (0xFFFF0000,
+       a line that never ends a pass, for every word)
    * - 15
      - reserved
      - unmapped

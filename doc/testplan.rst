@@ -469,11 +469,11 @@ that reach each one.
    * - ``c_pass_list2``, ``c_pass_list8``
      - a pass handshake of ``ht_search`` (``o_pass_*``) at list size 2, at
        list size 8
-     - list size 8: decode tests. List size 2: not reached, the adaptive
-       list is not built yet
+     - decode tests on the default build (list size 2 and reruns), both
+       builds (list size 8)
    * - ``c_node_rate0``, ``c_node_rate1``, ``c_node_rep``, ``c_node_spc``
      - a node of each class decoded whole
-     - not reached, the node decoders are not built yet
+     - decode tests, ``node_mix``, ``node_ties``
 
 A node decoded whole is not seen at the ports or in the records. It is taken
 from the class read port of ``ht_frozen`` (``i_node_idx``, ``o_node_class`` one

@@ -110,10 +110,10 @@ targets.
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
-The full design is about 700,000 cells before placement, far beyond what the
-flow routes on these machines in a working day, so `make pnr` lays out one unit
-at a time from the same `syn/config.mk` and `syn/constraint.sdc`. Only
-`ht_bus` has been run so far.
+The full design has over 600,000 cells before placement, far past the 40,000
+cells up to which a block is laid out whole, so `make pnr` lays out one unit at
+a time from the same `syn/config.mk` and `syn/constraint.sdc`. Only `ht_bus`
+has been run so far, and that run did not finish (see the known issues).
 
 ## Code construction and py3gpp
 
