@@ -33,15 +33,39 @@ module ht_sclsum
 
   assign entry = {i_b, i_a};
 
+  // balanced adder trees, log2 of the term count in adder levels
+  function automatic logic [PART_W-1:0] group_sum(input logic [GROUP-1:0][PART_W-1:0] terms);
+    logic [GROUP-1:0][PART_W-1:0] level;
+    level = terms;
+    for (int span = 1; span < GROUP; span = 2 * span) begin
+      for (int i = 0; i + span < GROUP; i = i + 2 * span) level[i] = level[i] + level[i+span];
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [NODE_SUM_W-1:0] total_sum(
+      input logic [GROUPS-1:0][NODE_SUM_W-1:0] terms);
+    logic [GROUPS-1:0][NODE_SUM_W-1:0] level;
+    level = terms;
+    for (int span = 1; span < GROUPS; span = 2 * span) begin
+      for (int i = 0; i + span < GROUPS; i = i + 2 * span) level[i] = level[i] + level[i+span];
+    end
+    return level[0];
+  endfunction
+
   // sixteen entries a group
   always_comb begin
     for (int grp = 0; grp < GROUPS; grp++) begin
-      part_neg[grp] = '0;
-      part_pos[grp] = '0;
-      for (int i = grp * GROUP; i < (grp + 1) * GROUP; i++) begin
-        if (i_mask[i] && entry[i][LLR_W-1]) part_neg[grp] += PART_W'(entry[i][MAG_W-1:0]);
-        if (i_mask[i] && !entry[i][LLR_W-1]) part_pos[grp] += PART_W'(entry[i][MAG_W-1:0]);
+      logic [GROUP-1:0][PART_W-1:0] terms_neg;
+      logic [GROUP-1:0][PART_W-1:0] terms_pos;
+      for (int i = 0; i < GROUP; i++) begin
+        logic [LLR_W-1:0] llr;
+        llr = entry[grp*GROUP+i];
+        terms_neg[i] = (i_mask[grp*GROUP+i] && llr[LLR_W-1]) ? PART_W'(llr[MAG_W-1:0]) : '0;
+        terms_pos[i] = (i_mask[grp*GROUP+i] && !llr[LLR_W-1]) ? PART_W'(llr[MAG_W-1:0]) : '0;
       end
+      part_neg[grp] = group_sum(terms_neg);
+      part_pos[grp] = group_sum(terms_pos);
     end
   end
 
@@ -74,12 +98,14 @@ module ht_sclsum
 
   // group sums
   always_comb begin
-    total_neg = '0;
-    total_pos = '0;
+    logic [GROUPS-1:0][NODE_SUM_W-1:0] groups_neg;
+    logic [GROUPS-1:0][NODE_SUM_W-1:0] groups_pos;
     for (int grp = 0; grp < GROUPS; grp++) begin
-      total_neg += NODE_SUM_W'(part_neg_r[grp]);
-      total_pos += NODE_SUM_W'(part_pos_r[grp]);
+      groups_neg[grp] = NODE_SUM_W'(part_neg_r[grp]);
+      groups_pos[grp] = NODE_SUM_W'(part_pos_r[grp]);
     end
+    total_neg = total_sum(groups_neg);
+    total_pos = total_sum(groups_pos);
   end
 
   logic sum_gclk;
