@@ -208,9 +208,11 @@ running design, its tests and its synthesis results.
      - The synthesis figures predated the last changes to ``ht_sclcore`` and
        ``ht_crcsel``.
      - stale result
-     - ``make synth`` is run again on the decoder with node decoders and the
-       adaptive list, and the README takes its figures.
-     - ``make synth``
+     - ``make synth`` was run again on the decoder with node decoders and the
+       adaptive list, and the README takes its figures. It missed the clock by
+       427 ps in the partial sums of ``ht_sclsum``, a chain of 15 adders, which
+       are now balanced adder trees with the same latency.
+     - ``make synth``, ``make synth TOP=ht_sclsum`` after the fix
    * - 20
      - A job table was released when the last result of its job was stored,
        while the job could still be retiring under write backpressure. The job

@@ -1,7 +1,8 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design in synthesis, checked against a synthesis run once
-  localparam longint SYNTH_FLOPS = 74_410;
+  // flops of the full design in make synth; the flops behind every gate were compared with
+  // their FLOPS values once, in the same run
+  localparam longint SYNTH_FLOPS = 85_026;
 
   // sums over every clock gate
   longint gated_flops;

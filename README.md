@@ -155,8 +155,12 @@ build (`default.*`) and on the build without cache and adaptive list
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.5% / 95.9% | `make coverage` |
 | formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 22 killed, 4 proved by eqy, 2 waived, 2 survive | `make mutants` |
-| mutants killed, rows M31 to M40 (node decoders and adaptive list) | every row | 8 killed, 2 survive | `make mutants` |
-SYNTHROWS
+| mutants killed, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 survive | `make mutants` |
+| cells, full design before placement | | 894,939 | `make synth` |
+| flip-flops / clock gates | | 85,026 / 237 | `make synth` |
+| cell area / macro area | | 110,970 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design | no negative slack | -427 ps (missed), 1,253 failing endpoints | `make synth` |
+| worst setup slack of `ht_sclsum` alone after the fix below, register to register / from its inputs | no negative slack | +734 / +286 ps | `make synth TOP=ht_sclsum` |
 | `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
 | `ht_bus` netlist replay of `target36` in Icarus | control outputs known after reset from X, outputs equal to the RTL from a random state | from X met; from a random state failed on the line defaults, see the known issues | `make gates` |
 | power of `ht_bus` after global route with the activity of that replay, slow / fast corner | reported, not targeted | 7.53 / 11.2 mW | `make power` |
@@ -168,7 +172,17 @@ RTL agree record for record on the same LLRs. The line words of
 SNR (sigma 0.5 per coded bit, LLR scale 8): level 1 is left open and levels 2
 to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
 0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
-The flop count behind the enable fraction is FLOPSNOTE.
+The enable fraction counts 85,026 flops, the figure of the `make synth` run
+above. In that run the flops behind 229 of the 237 clock gates equal their
+`FLOPS` values, and 8 differ where synthesis trimmed or merged flops (72,986
+counted against 72,890 in the netlist).
+
+The full synthesis ran on the design before one fix. Its failing paths, the
+ten worst of them listed, ran through the partial sums of the rate-0 and
+repetition penalties in `ht_sclsum`, which were accumulated as a chain of 15
+adders. The sums are now balanced adder trees with the same latency, and
+`ht_sclsum` alone meets the clock with the margins in the table. The full
+design has not been synthesized again since.
 
 ## Known issues
 
@@ -185,4 +199,6 @@ Failing tests run in `make test` and are listed with their reasons in
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
 | The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
-| CI takes longer than the aim of half an hour | CITIME |
+| The full design missed the clock by 427 ps in its last `make synth`, before the adder-tree fix of `ht_sclsum` | the full run takes about 90 minutes and was not repeated after the fix, so the full design is not yet shown to meet 575 MHz |
+| Eight clock gates carry `FLOPS` values that differ from the flops synthesis leaves behind them | synthesis trims constant flops and merges others; the enable fraction moves by about 0.1% |
+| CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
