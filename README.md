@@ -141,7 +141,7 @@ build (`default.*`) and on the build without cache and adaptive list
 |---|---|---|---|
 | cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
 | cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 3.77% / 4.48% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 15.79% / 16.41% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
 | mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
