@@ -152,7 +152,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | noise-only candidates reported found, every level | none | 0 of 20,000 | `make bler` |
 | noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 93.5% / 95.9% | `make coverage` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 93.6% / 95.9% | `make coverage` |
 | formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 22 killed, 4 proved by eqy, 2 waived, 2 survive | `make mutants` |
 | mutants killed, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 survive | `make mutants` |
