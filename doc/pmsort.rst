@@ -6,9 +6,9 @@ every lane and chooses the survivors at each information leaf and at each fork
 of a node. ``ht_crcsel`` follows the survivors with their CRC syndrome and RNTI
 mask, marks the paths that fail, and picks the reported path at the end of a
 pass. ``ht_sclnode`` decodes rate-1 and SPC nodes whole and drives both units
-through the same update port as a leaf. The selection never looks at the CRC. A path that fails a CRC bit keeps its lane and keeps
-competing, so the list evolves by metric alone and a noise input cannot steer it
-through the CRC bits.
+through the same update port as a leaf. The selection never looks at the CRC. A
+path that fails a CRC bit keeps its lane and keeps competing, so the list
+evolves by metric alone and a noise input cannot steer it through the CRC bits.
 
 Path metrics
 ------------
@@ -168,7 +168,7 @@ An ``i_end`` pulse starts a three-cycle selection. The first cycle registers the
 matching lane that precedes every other matching lane by (metric, lane), and
 the live lane with the smallest (metric, lane), failed paths included. It
 registers the candidate's metric and the limit, the smallest metric plus
-``DETECT_MARGIN`` (48). The third compares the two, so every stage holds a
+``DETECT_MARGIN`` (31). The third compares the two, so every stage holds a
 single compare. Failed paths are never candidates, even when their metric is
 smaller. ``o_final_valid`` is pulsed three cycles after ``i_end``.
 
@@ -295,12 +295,12 @@ whose values the model checks one after another at their leaves. A quarter of
 the batches that contain a parity bit invert it on every path, so that the pass
 aborts inside the batch. Before ``i_end`` a last plain update sets the final
 metrics on most passes. It puts the smallest metric on a failed path and the
-others 48 or 49 above it, or makes all metrics equal, or adds a noisy leaf
-against the transmitted path. The test fails when any of these never occurs: a
-found pass, an aborted pass, a failed path carried, a found pass that skips a
-failed path of smaller metric, a node fork, a batch, an abort inside a batch, a
-candidate rejected by the margin, a candidate found exactly at the margin, one
-rejected one above it, and a pass found with equal metrics.
+others ``DETECT_MARGIN`` or one more above it, or makes all metrics equal, or
+adds a noisy leaf against the transmitted path. The test fails when any of these
+never occurs: a found pass, an aborted pass, a failed path carried, a found pass
+that skips a failed path of smaller metric, a node fork, a batch, an abort
+inside a batch, a candidate rejected by the margin, a candidate found exactly at
+the margin, one rejected one above it, and a pass found with equal metrics.
 
 The unit testbench ``tb_sclnode`` drives ``ht_sclnode`` alone at both list
 sizes, both classes and every size from 2 to 16. Its LLRs are random, or have
