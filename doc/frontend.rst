@@ -130,8 +130,8 @@ full build starts.
      - 28
 
 Both banks sit in flops behind their own clock gates. The build datapath
-(1,341 flops) is clocked only from the build handshake to the done
-handshake. Tags, 19 bits and a valid bit per bank, and the read registers are
+(1,406 flops) is clocked only from the build handshake to the done
+handshake. Tags, 18 bits and a valid bit per bank, and the read registers are
 ungated.
 
 Reads
