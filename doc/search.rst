@@ -33,8 +33,11 @@ The unit holds two job tables, each with 48 candidate words and the job
 header, so the words of the next job are taken while the current job is
 decoded. ``o_job_req`` is registered and is high while the table to be filled
 next is free. After ``i_job_start`` it stays high only when the other table is
-free as well. A table is freed when the results of all its candidates have
-entered the reorder store.
+free as well. A table is freed when the last record of its job has retired
+(``o_retired`` of ``ht_search_ret``), not when its last result is stored.
+Retirement admits a result by the one-bit table tag, so a table refilled while
+its job still retires would let a result of the new job overwrite a slot that
+has yet to retire.
 
 Candidate order
 ---------------
