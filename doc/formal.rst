@@ -84,7 +84,7 @@ Checks
      - pass
    * - ``wrm``
      - ``ht_bus_wrm``
-     - small
+     - full
      - bmc
      - 14
      - pass
@@ -92,7 +92,7 @@ Checks
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
      - bmc
-     - 14
+     - 16
      - pass
    * - ``order.reach``
      - ``ht_search_ret``, ``ht_bus_wrm``
