@@ -29,7 +29,8 @@ Plan review
      - wrong result
      - The sort ignores the CRC. Survivors are checked afterwards, a path whose
        RNTI mask empties is killed, its lane is refilled at the next fork, and
-       an empty list aborts the pass.
+       an empty list aborts the pass. Row 11 later replaced the killing and
+       refilling.
      - ``unit.pmsort`` (whole passes with aborts), ``unit.sclcore``,
        ``noise_only``, ``ref.noise``; see row 11
    * - 2
@@ -76,11 +77,13 @@ Plan review
      - A CRC abort alone stops a noise pass late, near two thirds of the
        information bits, so the abort-depth target cannot be met.
      - target missed
-     - A metric line ends a pass when the best metric crosses it, checked after
-       every leaf.
-     - ``unit.sclcore``, ``ref.line``, ``noise_line``; with the default line
-       ``make bler`` measures 70% of the information bits, and default lines
-       are not set yet, see the known issues
+     - A metric line ends a pass when the best metric crosses it, checked at
+       the end of every leaf and of every node decoded whole.
+     - ``unit.sclcore``, ``ref.line``, ``noise_line``, ``abort_depth_lines``.
+       The default lines of the package never end a pass (row 21), so
+       ``abort_depth`` on both builds, ``ref.abort_depth`` and the depth
+       figure of ``make bler`` miss the target, and ``abort_depth_lines``
+       misses it on the default build. These misses are known issues.
    * - 8
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
@@ -139,8 +142,8 @@ Second review
        prefix and keep a weak DCI at level 16.
      - target missed
      - The job carries a line per list size and per aggregation level.
-     - ``ref.line`` (line selection by level); the list size 2 lines wait for
-       the adaptive list
+     - ``ref.line`` (lines per list size and level), ``line_words`` (every line
+       word that the build uses changes a record)
    * - 14
      - The pruned sort assumed sorted parents, but frozen leaves change metrics
        without a sort, so three children could claim one slot.
@@ -195,7 +198,9 @@ running design, its tests and its synthesis results.
        it, and a miss stands in ``dv/tests/known_issues.txt`` with its figure.
        ``make bler`` exits non-zero on a miss and names the figure.
      - ``target36``, ``enable_fraction``, ``abort_depth``, ``ref.abort_depth``,
-       ``make bler``
+       ``make bler``. The misses of ``target36`` on the default build, of
+       ``abort_depth`` on both builds and of ``ref.abort_depth`` stand as
+       known issues.
    * - 18
      - ``ht_sclcore`` was near 600 lines of logic before the node decoders.
      - maintainability
@@ -231,4 +236,6 @@ running design, its tests and its synthesis results.
        defaults stay open, because at the 1% BLER operating points no line
        separates noise from a DCI within the 0.2 dB allowance.
      - ``target36``, ``target36_lines``, ``abort_depth``,
-       ``abort_depth_lines``, ``make bler``
+       ``abort_depth_lines``, ``make bler``. ``target36`` and
+       ``abort_depth_lines`` on the default build and ``abort_depth`` on both
+       builds are known issues.
