@@ -139,9 +139,9 @@ package ht_pkg;
   } status_e;
 
   typedef enum logic [1:0] {
-    RM_REPEAT = 2'd0,
+    RM_REPEAT   = 2'd0,
     RM_PUNCTURE = 2'd1,
-    RM_SHORTEN = 2'd2
+    RM_SHORTEN  = 2'd2
   } rm_mode_e;
 
   typedef enum logic [2:0] {
@@ -253,7 +253,7 @@ package ht_pkg;
   // remainder of the 24 leading ones ahead of an A-bit payload
   function automatic crc_inits_t crc_inits();
     crc_inits_t inits;
-    crc_rows_t rows;
+    crc_rows_t  rows;
     rows = crc_rows();
     for (int a = 0; a <= A_MAX; a++) begin
       inits[a] = '0;
@@ -279,10 +279,10 @@ package ht_pkg;
   // mother code size, TS 38.212 clause 5.3.1 with nmax 9
   function automatic logic [N_LOG_W-1:0] mother_n_log(input logic [K_W-1:0] k,
                                                       input logic [E_W-1:0] e);
-    logic [3:0] c;
-    logic [3:0] n1;
-    logic [3:0] n2;
-    logic [3:0] n;
+    logic [ 3:0] c;
+    logic [ 3:0] n1;
+    logic [ 3:0] n2;
+    logic [ 3:0] n;
     logic [15:0] e8;
     logic [15:0] e9;
     logic [15:0] k16;
