@@ -137,7 +137,7 @@ module ht_crcsel
 
   // role decode, shared by all lanes
   // pos = A + 23 - role is the syndrome bit checked by a crc bit and, for a payload bit, 24 above
-  // the generator row it adds.
+  // the generator row it adds
   assign pos = pos_base_r - POS_W'(i_sel_role);
   assign row_idx = row_base_r - i_sel_role;
   assign is_payload = pos >= POS_W'(CRC_W);
@@ -150,8 +150,8 @@ module ht_crcsel
   end
 
   // children take the parent state, then their own bit
-  // A failed path keeps its lane with an empty mask, and its children inherit that mask. A fork
-  // inside a node copies the parent state alone, its bits come later as a batch.
+  // a failed path keeps its lane with an empty mask that its children inherit, and a fork inside
+  // a node copies the parent state alone because its bits come later as a batch
   always_comb begin
     for (int r = 0; r < LIST; r++) begin
       logic [CRC_W-1:0] parent_syndrome;
@@ -216,8 +216,8 @@ module ht_crcsel
   end
 
   // batch stage 3, every payload row first, then every check on the new syndrome
-  // The distributed interleaver places every crc bit after the payload bits it checks, so a
-  // payload bit later in the batch never touches the syndrome bit of an earlier crc bit.
+  // the distributed interleaver places every crc bit after the payload bits it checks, so a
+  // payload bit later in the batch never touches the syndrome bit of an earlier crc bit
   assign batch_done = check_valid_r && !i_start;
 
   always_comb begin
