@@ -130,8 +130,8 @@ module ht_pmsort
   end
 
   // stage 2, every pair of children
-  // Only the upper triangle is kept. Child i precedes child j (i < j) when it is live and j is
-  // dead or its metric is not larger. Dead children then sort behind the live ones.
+  // upper triangle only, child i precedes child j (i < j) when it is live and j is dead or its
+  // metric is not larger, so dead children sort behind the live ones
   for (genvar i = 0; i < CHILDREN; i++) begin : g_row
     for (genvar j = i + 1; j < CHILDREN; j++) begin : g_col
       localparam int PAIR = pair_index(i, j);
