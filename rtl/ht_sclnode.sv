@@ -190,8 +190,8 @@ module ht_sclnode
   end
 
   // stage 1, magnitudes and hard decisions
-  // Entries past the node and lanes without a path take the largest magnitude, so they rank behind
-  // every position of the node and never carry an x from the core.
+  // entries past the node and lanes without a path take the largest magnitude, so they rank behind
+  // every position of the node and never carry an x from the core
   always_ff @(posedge node_clk) begin
     if (i_load) begin
       for (int l = 0; l < LIST; l++) begin
