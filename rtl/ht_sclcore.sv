@@ -82,9 +82,9 @@ module ht_sclcore
   // pass control
   state_e state_r;
   // K, E and the rate-matching mode reach the decoder only through the tables
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   pass_cfg_t cfg_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic pass_ready_r;
   logic load_r;
   logic start_r;
@@ -195,8 +195,8 @@ module ht_sclcore
   assign pass_go = i_pass_valid && pass_ready_r;
   assign final_go = (state_r == S_FINAL) && i_final_valid;
 
-  // An answer ends a leaf fork, a repetition node or the bits of a rate-1 or spc node, or it
-  // answers a fork inside such a node, which copies paths and is neither checked nor aborted.
+  // an answer ends a leaf fork, a repetition node or the bits of a rate-1 or spc node, or it
+  // answers a fork inside such a node, which copies paths and is neither checked nor aborted
   assign answer = (state_r == S_RUN) && i_upd_valid;
   assign answer_inner = answer && inner_r;
   assign answer_unit = answer && !inner_r;
@@ -409,7 +409,7 @@ module ht_sclcore
       .o_info_count (node_bits_count)
   );
 
-  // updates to the sorter: a leaf, a node once its last chunk is summed, or a node's own
+  // updates to the sorter: a leaf, an update of ht_sclnode, or a node once its last chunk is summed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
