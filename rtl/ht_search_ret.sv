@@ -144,8 +144,8 @@ module ht_search_ret
       .o_gclk(table_clk)
   );
 
-  // The write enable repeats the gate enable, so the table holds even where the gate is modelled
-  // as a plain clock, as it is in the formal proofs.
+  // the write enable repeats the gate enable, so the table holds even where the gate is modelled
+  // as a plain clock, as it is in the formal proofs
   always_ff @(posedge table_clk) begin
     if (i_res_valid) begin
       rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
