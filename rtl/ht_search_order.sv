@@ -9,9 +9,9 @@ module ht_search_order
     input  logic                    i_cand_valid,
     input  logic       [CAND_W-1:0] i_cand_idx,
     // reserved bits of the candidate word are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
+    // verilator lint_off UNUSEDSIGNAL
     input  cand_word_t              i_cand_word,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                    i_job_start,
     input  job_hdr_t                i_job_hdr,
 
@@ -81,9 +81,9 @@ module ht_search_order
   logic [WINDOWS-1:0] occupied;
   logic occupied_any;
   // only the index of the lowest window is used
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOWS-1:0] occupied_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic [WINDOW_W-1:0] lowest_window;
   logic [WINDOW_W-1:0] window_r;
   logic [CAND_MAX-1:0] match;
@@ -214,8 +214,8 @@ module ht_search_order
       pick_nxt = !pick_r;
     end
 
-    // A table stays with its job until the last record retires, because a result of the job that
-    // refills it would otherwise pass the retirement gate of the job still being retired.
+    // a table stays with its job until the last record retires, because a result of the job that
+    // refills it would otherwise pass the retirement gate of the job still being retired
     if (i_retired) busy_nxt[i_retired_tag] = 1'b0;
 
     if (i_job_start) begin
