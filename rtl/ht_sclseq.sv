@@ -137,9 +137,9 @@ module ht_sclseq
   end
 
   // frozen flags, sixteen leaves a row
-  // A node that ends a row reloads both rows behind it rather than shifting, because a frozen
+  // a node that ends a row reloads both rows behind it rather than shifting, because a frozen
   // leaf that ended the row before it may have shifted two cycles earlier and left the next row
-  // still in flight.
+  // still in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frz_row_r <= '0;
