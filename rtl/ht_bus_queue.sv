@@ -287,8 +287,8 @@ module ht_bus_queue
   assign o_jobs = jobs_r;
   assign o_running = (started_r != '0);
 
-  // slot ram, staging first. A staging access is followed by at least two idle
-  // cycles of the slave, so the loader is never held off for long.
+  // slot ram, staging first, which never holds the loader off for long because a
+  // staging access is followed by at least two idle cycles of the slave
   assign ld_grant = ld_issue_r && !stage_read && !stage_write;
 
   always_comb begin
