@@ -130,8 +130,8 @@ module ht_bus_wrm
   logic job_error_r;
   job_stats_t job_stats_r;
 
-  // record intake. After a last record the next job waits until that record has
-  // a burst, so a burst never holds the end of one job and the start of the next.
+  // record intake, where the next job waits after a last record until that record
+  // has a burst, so a burst never holds the end of one job and the start of the next
   assign rec_count = rec_wr_ptr_r - rec_w_ptr_r;
   assign unassigned = rec_wr_ptr_r - rec_as_ptr_r;
   assign stats_full = (stats_wr_ptr_r - stats_rd_ptr_r) == STATS_PTR_W'(STATS_DEPTH);
