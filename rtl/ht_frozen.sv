@@ -103,7 +103,7 @@ module ht_frozen
 
   // a repetition node needs only the rate-0 flag of its left child and an spc node only the
   // rate-1 flag of its right child
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   function automatic node_flags_t join_flags(input node_flags_t left, input node_flags_t right);
     node_flags_t joined;
     joined.rate0 = left.rate0 & right.rate0;
@@ -112,7 +112,7 @@ module ht_frozen
     joined.spc   = left.spc & right.rate1;
     return joined;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic node_class_e flags_class(input node_flags_t flags);
     if (flags.rate0) return NODE_RATE0;
@@ -617,14 +617,14 @@ module ht_frozen
 
       // the class table is read only by the node decoders, so these loops are dead in a build
       // whose decoder walks every leaf
-      /* verilator lint_off UNUSEDLOOP */
+      // verilator lint_off UNUSEDLOOP
       if (build_here && state_r == S_CLASS_LOW) begin
         for (int v = CLASS_SPLIT; v < NMAX; v++) class_r[v] <= node_class[v];
       end
       if (build_here && state_r == S_CLASS_HIGH) begin
         for (int v = 1; v < CLASS_SPLIT; v++) class_r[v] <= node_class[v];
       end
-      /* verilator lint_on UNUSEDLOOP */
+      // verilator lint_on UNUSEDLOOP
     end
 
     assign bank_frozen[b] = frozen_r;
