@@ -1,4 +1,3 @@
-// llrs are sign and magnitude, bit 7 set when negative, magnitude at most 127
 module ht_sclpe
   import ht_pkg::*;
   import ht_scl_pkg::*;
@@ -10,6 +9,7 @@ module ht_sclpe
     output logic     [LLR_W-1:0] o_llr
 );
 
+  // sign and magnitude, bit 7 set when negative, magnitude at most 127
   localparam int MAG_W = LLR_W - 1;
 
   logic sign_a;
@@ -21,6 +21,8 @@ module ht_sclpe
   logic [MAG_W:0] sum;
   logic b_below_a;
   logic [MAG_W-1:0] sum_sat;
+  logic [LLR_W-1:0] f_llr;
+  logic [LLR_W-1:0] g_llr;
 
   // g flips the sign of a when the partial sum is set
   assign sign_a = i_a[LLR_W-1] ^ ((i_op == OP_G) & i_sum);
@@ -33,9 +35,6 @@ module ht_sclpe
   assign sum = {1'b0, mag_a} + {1'b0, mag_b};
   assign b_below_a = b_minus_a[MAG_W];
   assign sum_sat = sum[MAG_W] ? '1 : sum[MAG_W-1:0];
-
-  logic [LLR_W-1:0] f_llr;
-  logic [LLR_W-1:0] g_llr;
 
   assign f_llr = {sign_a ^ sign_b, b_below_a ? mag_b : mag_a};
   assign g_llr = (sign_a == sign_b) ? {sign_b, sum_sat}
