@@ -336,8 +336,9 @@ Ring
 The ring holds ``RING_SIZE`` records from ``ring_base``. Its three indices count
 modulo twice the ring size, so a full ring and an empty one differ:
 
-* ``RING_WR`` advances by one when a record's write response returns, with
-  either response,
+* ``RING_WR`` advances by one for every record whose write response has
+  returned, with either response, so a burst of several records advances it
+  by its length when its response returns,
 * ``RING_RSV`` advances by the candidate count when a job starts,
 * ``RING_RD`` is written by software after it has read records.
 
@@ -365,7 +366,7 @@ Interrupt
 
 When a job is done, ``IRQ_STATUS.DONE`` is set, and ``IRQ_STATUS.ERROR`` is set
 too when any record of the job had status bus error or config error or received
-a write response other than OKAY. ``o_irq`` is high while any bit of
+a write response of SLVERR or DECERR. ``o_irq`` is high while any bit of
 ``IRQ_STATUS`` is set together with its enable. Writing one to a status bit
 clears it. When a clear and a new event on the same bit fall in the same cycle,
 the bit stays set. The statistics registers are loaded when a job is done.
