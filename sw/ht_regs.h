@@ -32,6 +32,9 @@
 #define HT_IRQ_ERROR (1u << 1)
 
 /* ring */
+#define HT_RING_BASE_LO_MASK 0xFFFFFFF0u
+#define HT_RING_BASE_HI_MASK 0xFFu
+#define HT_RING_IDX_MASK 0xFFFFu
 #define HT_RING_SIZE_MAX 32768u
 #define HT_RECORD_BYTES 16u
 
@@ -47,6 +50,8 @@
 #define HT_JOB_CAND(i) (16u + (uint32_t)(i))
 #define HT_JOB_CAND_MAX 48u
 #define HT_JOB_RNTI_MAX 4u
+#define HT_JOB_LLR_LO_ALIGN_MASK 0xFu
+#define HT_JOB_LLR_HI_MASK 0xFFu
 
 #define HT_JOB_SIZE_WORD(cands, rntis) (((uint32_t)(cands) & 0x3Fu) | (((uint32_t)(rntis) & 0x7u) << 8))
 #define HT_JOB_LINE_WORD(offset, slope) ((((uint32_t)(offset) & 0xFFFFu) << 16) | ((uint32_t)(slope) & 0xFFFFu))
