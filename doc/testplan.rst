@@ -309,6 +309,20 @@ the memory keeps to the conditions of the job bound.
        low half the time. Prints ``MEASURE target36_cycles N target 22000``
        and ``met`` or ``missed``, counting from the doorbell's response to the
        last write response. The test fails above 22,000 cycles.
+   * - ``target36_lines``
+     - ``target36_lines``
+     - The job of ``target36`` with the line words that software writes for
+       its SNR (sigma 0.5, LLR scale 8). Level 1 is left open at both list
+       sizes, and levels 2, 4, 8 and 16 have flat lines (slope 0) with offsets
+       64, 224, 384 and 512. Measured and judged as ``target36``.
+   * - ``enable_fraction``
+     - ``target36``
+     - The job of ``target36``, whose cycle count is not judged here. The
+       enable of every ``ht_clkgate`` is sampled each cycle and weighted by its
+       ``FLOPS`` value. The flops of the synthesis count that sit behind no
+       gate count as enabled in every cycle. The mean fraction from the
+       doorbell to the last write response must be under 25%. Prints
+       ``MEASURE enable_fraction``.
    * - ``abort_depth``
      - ``abort_depth``
      - A noise-only job of 48 candidates at every level, all with A = 39, and
@@ -316,6 +330,10 @@ the memory keeps to the conditions of the job bound.
        ``STAT_ABORTS`` and K, must be under 40% of the information bits, and no
        record may be found or duplicate. Prints ``MEASURE abort_depth`` with
        the figure, the target and ``met`` or ``missed``.
+   * - ``abort_depth_lines``
+     - ``abort_depth_lines``
+     - The job of ``abort_depth`` at the SNR of ``target36_lines``, with its
+       line words. Judged as ``abort_depth``.
    * - ``node_mix``
      - ``node_mix``
      - One window of noisy DCIs, other payload sizes on their CCEs and noise,
@@ -387,6 +405,14 @@ a job may be read.
        once. Without it every candidate on CCE 8 reads the beat and gets the
        error from its own fetch, so the beat is read five times and both
        builds expect the same records.
+   * - ``cache_error_first``
+     - ``cached_bus_error``
+     - Every job after the first moves to another base and keeps only its
+       candidates in the last window of the job before, behind a first
+       candidate that is a config error (level 3 at CCE 0). A cache that was
+       not cleared because the first pick of the job was not decoded would
+       serve the LLRs of the job before. Records must match the reference
+       model. Memory as for the job bound.
 
 Cover points
 ------------
