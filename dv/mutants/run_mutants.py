@@ -73,6 +73,13 @@ def run(row, build):
     test = row["test"]
     if test.startswith("eqy:"):
         return row["id"], prove(test.split(":", 1)[1], rtl, work)
+    if test.startswith("eqydiff:"):
+        outcome = prove(test.split(":", 1)[1], rtl, work)
+        log = work / "eqy.log"
+        # only a partition that eqy shows not equivalent is a kill, never an unknown result or a time-out
+        if outcome != "proved equivalent" and log.exists() and "partitions not equivalent" in log.read_text():
+            return row["id"], "killed"
+        return row["id"], outcome
     files = " ".join(str(work / f) for f in rtl)
     ref = ROOT / "dv/ref/ht_ref_pkg.sv"
     if test.startswith("unit."):
