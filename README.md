@@ -154,8 +154,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.6% / 95.9% | `make coverage` |
 | formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
-| mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 22 killed, 4 proved by eqy, 2 waived, 2 survive | `make mutants` |
-| mutants killed, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 survive | `make mutants` |
+| mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
+| mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
 | cells, full design before placement | | 894,939 | `make synth` |
 | flip-flops / clock gates | | 85,026 / 237 | `make synth` |
 | cell area / macro area | | 110,970 µm² / 3,160 µm² | `make synth` |
@@ -194,7 +194,6 @@ Failing tests run in `make test` and are listed with their reasons in
 | The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
-| Four deliberate test bugs (M20, M27, M36, M39) are neither killed nor proved equivalent | M20 changes no code that the block can be given, but its eqy proof did not finish; M27 is a real fault that Verilator's two-state select hides, and no four-state test was written; M36 and M39 are equivalent by reading (an unobservable reset value and two array entries that nothing uses), and no eqy proof was run |
 | `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
