@@ -102,7 +102,7 @@ targets.
 | `make test` | the test command: pytest on the code construction, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
 | `make formal` | SymbiYosys checks of the bus ports, the record path and the retirement bound at reduced sizes (`doc/formal.rst`) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the eqy proofs of the equivalent ones |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
 | `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
