@@ -385,19 +385,30 @@ module ht_bus_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
-      ld_slot_r <= next_slot;
+    if (!i_rst_n) begin
+      ld_slot_r <= '0;
       ld_word_r <= '0;
-      ld_last_word_r <= SLOT_WORD_W'(JW_CAND - 1) + SLOT_WORD_W'(slot_count_r[next_slot]);
-      ld_opt_written_r <= slot_opt_written_r[next_slot];
-      hdr_r.cand_count <= slot_count_r[next_slot];
-    end else if (ld_grant) begin
-      ld_word_r <= (ld_word_r == SLOT_WORD_W'(HDR_WORDS - 1)) ? SLOT_WORD_W'(JW_CAND) :
-          ld_word_r + 1'b1;
+      ld_last_word_r <= '0;
+      ld_opt_written_r <= '0;
+      ld_data_word_r <= '0;
+    end else begin
+      if (start) begin
+        ld_slot_r <= next_slot;
+        ld_word_r <= '0;
+        ld_last_word_r <= SLOT_WORD_W'(JW_CAND - 1) + SLOT_WORD_W'(slot_count_r[next_slot]);
+        ld_opt_written_r <= slot_opt_written_r[next_slot];
+      end else if (ld_grant) begin
+        ld_word_r <= (ld_word_r == SLOT_WORD_W'(HDR_WORDS - 1)) ? SLOT_WORD_W'(JW_CAND) :
+            ld_word_r + 1'b1;
+      end
+      if (ld_grant) ld_data_word_r <= ld_word_r;
     end
-    if (ld_grant) ld_data_word_r <= ld_word_r;
+  end
 
-    // header fields as their words return
+  // header fields as their words return
+  always_ff @(posedge i_clk) begin
+    if (start) hdr_r.cand_count <= slot_count_r[next_slot];
+
     if (ld_data_r) begin
       unique case (ld_data_word_r)
         SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[31:0] <= ram_rdata;

@@ -309,7 +309,13 @@ module ht_bus_rdm
 
   // a new request starts two beats ahead of the window
   always_ff @(posedge i_clk) begin
-    if (rl_load) begin
+    if (!i_rst_n) begin
+      rl_pos_r <= '0;
+      rl_beats_r <= '0;
+      rl_chunk_r <= '0;
+      rl_cce_r <= '0;
+      rl_cces_left_r <= '0;
+    end else if (rl_load) begin
       rl_pos_r <= WIN_POS_W'(2 * BEAT_BYTES) +
           WIN_POS_W'(desc_offset_r[desc_rl_ptr_r[DESC_IDX_W-1:0]]);
       rl_beats_r <= desc_beats_r[desc_rl_ptr_r[DESC_IDX_W-1:0]];
@@ -327,6 +333,10 @@ module ht_bus_rdm
         end
       end
     end
+  end
+
+  // read data window
+  always_ff @(posedge i_clk) begin
     if (r_fire) begin
       win_old_r <= win_new_r;
       win_new_r <= i_axi_rdata;

@@ -365,20 +365,28 @@ module ht_ccecache
   end
 
   always_ff @(posedge i_clk) begin
-    if (handoff) begin
-      r_entry_r <= f_cce_r[ENTRY_W-1:0];
-      r_count_r <= f_count_r;
-    end
-    if (r_ready) begin
-      r_error_r  <= (error_r & pin_rec_r) != '0;
+    if (!i_rst_n) begin
+      r_entry_r  <= '0;
+      r_count_r  <= '0;
+      r_error_r  <= 1'b0;
       r_offset_r <= '0;
       r_chunk_r  <= '0;
-    end else if (grant_read) begin
-      if (r_chunk_r == LAST_CHUNK) begin
+    end else begin
+      if (handoff) begin
+        r_entry_r <= f_cce_r[ENTRY_W-1:0];
+        r_count_r <= f_count_r;
+      end
+      if (r_ready) begin
+        r_error_r  <= (error_r & pin_rec_r) != '0;
+        r_offset_r <= '0;
         r_chunk_r  <= '0;
-        r_offset_r <= r_offset_r + 1'b1;
-      end else begin
-        r_chunk_r <= r_chunk_r + 1'b1;
+      end else if (grant_read) begin
+        if (r_chunk_r == LAST_CHUNK) begin
+          r_chunk_r  <= '0;
+          r_offset_r <= r_offset_r + 1'b1;
+        end else begin
+          r_chunk_r <= r_chunk_r + 1'b1;
+        end
       end
     end
   end
