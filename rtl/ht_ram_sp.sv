@@ -12,9 +12,22 @@ module ht_ram_sp #(
 
   localparam int ADDR_W = $clog2(DEPTH);
   localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam bit FITS_256X32 = DEPTH <= 256 && WIDTH <= 32;
+  localparam bit FITS_256X128 = DEPTH <= 256 && WIDTH <= 128;
 
+  // stop here rather than fall back to flops, because the flow refuses arrays over 4,096 bits
+  if (USE_MACRO && !FITS_256X32 && !FITS_256X128) begin : g_no_macro
+    $fatal(1, "ht_ram_sp: no macro holds %0d x %0d bits", DEPTH, WIDTH);
+  end
+
+  // macros in synthesis only, behavioural array in simulation
 `ifdef SYNTHESIS
-  if (USE_MACRO && DEPTH <= 256 && WIDTH <= 32) begin : g_ram_256x32
+  localparam bit MAP_MACRO = USE_MACRO;
+`else
+  localparam bit MAP_MACRO = 1'b0;
+`endif
+
+  if (MAP_MACRO && FITS_256X32) begin : g_ram_256x32
     logic [31:0] rdata;
 
     fakeram7_256x32 u_macro (
@@ -27,7 +40,7 @@ module ht_ram_sp #(
     );
 
     assign o_rdata = rdata[WIDTH-1:0];
-  end else if (USE_MACRO && DEPTH <= 256 && WIDTH <= 128) begin : g_ram_256x128
+  end else if (MAP_MACRO && FITS_256X128) begin : g_ram_256x128
     logic [127:0] rdata;
 
     fakeram_256x128 u_macro (
@@ -41,9 +54,6 @@ module ht_ram_sp #(
 
     assign o_rdata = rdata[WIDTH-1:0];
   end else begin : g_ram_flops
-`else
-  if (1) begin : g_ram_flops
-`endif
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
