@@ -243,6 +243,9 @@ module ht_frozen
   logic rd_is_leaf;
   logic [LEAF_W-1:0] rd_leaf;
   node_class_e rd_class;
+  logic [FRZ_ROW_BITS-1:0] frz_bits_r;
+  logic [15:0][ROLE_W-1:0] roles_r;
+  node_class_e node_class_r;
 
   // build control
   assign o_build_ready = (state_r == S_IDLE);
@@ -656,17 +659,21 @@ module ht_frozen
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_frz_bits <= '0;
-      o_roles <= '0;
-      o_node_class <= NODE_GENERAL;
+      frz_bits_r <= '0;
+      roles_r <= '0;
+      node_class_r <= NODE_GENERAL;
     end else begin
-      o_frz_bits <= rd_frozen[i_frz_row*FRZ_ROW_BITS+:FRZ_ROW_BITS];
+      frz_bits_r <= rd_frozen[i_frz_row*FRZ_ROW_BITS+:FRZ_ROW_BITS];
       for (int i = 0; i < 16; i++) begin
-        o_roles[i] <= role_window[(LANE_W+1)'(i_role_idx[LANE_W-1:0])+(LANE_W+1)'(i)];
+        roles_r[i] <= role_window[(LANE_W+1)'(i_role_idx[LANE_W-1:0])+(LANE_W+1)'(i)];
       end
-      o_node_class <= rd_class;
+      node_class_r <= rd_class;
     end
   end
+
+  assign o_frz_bits = frz_bits_r;
+  assign o_roles = roles_r;
+  assign o_node_class = node_class_r;
 
 `ifndef SYNTHESIS
   // assertions

@@ -134,6 +134,7 @@ module ht_ratercv
   logic [1:0] bank_clk;
   logic [1:0][NMAX-1:0][LLR_W-1:0] bank_llr;
   logic rd_clk;
+  logic [1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] rd_data_r;
 
   // start and chunk intake
   assign o_start_ready = (state_r == S_IDLE);
@@ -411,15 +412,17 @@ module ht_ratercv
 
   always_ff @(posedge rd_clk) begin
     if (!i_rst_n) begin
-      o_rd_data <= '0;
+      rd_data_r <= '0;
     end else begin
       for (int r = 0; r < 2; r++) begin
         for (int i = 0; i < BANK_ROW_LLRS; i++) begin
-          o_rd_data[r][i] <= bank_llr[i_rd_bank][{i_rd_row[r], ROW_ENTRY_W'(i)}];
+          rd_data_r[r][i] <= bank_llr[i_rd_bank][{i_rd_row[r], ROW_ENTRY_W'(i)}];
         end
       end
     end
   end
+
+  assign o_rd_data = rd_data_r;
 
 `ifndef SYNTHESIS
   // assertions

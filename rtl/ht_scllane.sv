@@ -66,7 +66,7 @@ module ht_scllane
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic gclk;
-      logic [LLRS-1:0][LLR_W-1:0] row;
+      logic [LLRS-1:0][LLR_W-1:0] row_r;
 
       ht_clkgate #(
           .FLOPS(LLRS * LLR_W)
@@ -77,10 +77,10 @@ module ht_scllane
       );
 
       always_ff @(posedge gclk) begin
-        row <= pe_llr[LLRS-1:0];
+        row_r <= pe_llr[LLRS-1:0];
       end
 
-      assign llr[r*LLRS+:LLRS] = row;
+      assign llr[r*LLRS+:LLRS] = row_r;
     end
   end
 
@@ -109,8 +109,8 @@ module ht_scllane
   // operand registers per pe group
   for (genvar grp = 0; grp < PE_GROUPS; grp++) begin : g_opd
     logic gclk;
-    logic [PE_GROUP-1:0][LLR_W-1:0] a;
-    logic [PE_GROUP-1:0][LLR_W-1:0] b;
+    logic [PE_GROUP-1:0][LLR_W-1:0] a_r;
+    logic [PE_GROUP-1:0][LLR_W-1:0] b_r;
 
     ht_clkgate #(
         .FLOPS(2 * PE_GROUP * LLR_W)
@@ -121,12 +121,12 @@ module ht_scllane
     );
 
     always_ff @(posedge gclk) begin
-      a <= i_opd_a[grp*PE_GROUP+:PE_GROUP];
-      b <= i_opd_b[grp*PE_GROUP+:PE_GROUP];
+      a_r <= i_opd_a[grp*PE_GROUP+:PE_GROUP];
+      b_r <= i_opd_b[grp*PE_GROUP+:PE_GROUP];
     end
 
-    assign opd_a[grp*PE_GROUP+:PE_GROUP] = a;
-    assign opd_b[grp*PE_GROUP+:PE_GROUP] = b;
+    assign opd_a[grp*PE_GROUP+:PE_GROUP] = a_r;
+    assign opd_b[grp*PE_GROUP+:PE_GROUP] = b_r;
   end
 
   // partial sums of a g step at stage k, chunk c: stage k - 1, bits c*PE + i
@@ -190,7 +190,7 @@ module ht_scllane
     localparam int BASE = 2 ** s - 1;
     localparam int SIZE = 2 ** s;
     logic gclk;
-    logic [SIZE-1:0] bits;
+    logic [SIZE-1:0] bits_r;
 
     ht_clkgate #(
         .FLOPS(SIZE)
@@ -207,16 +207,16 @@ module ht_scllane
     end
 
     always_ff @(posedge gclk) begin
-      bits <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
+      bits_r <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
           ^ (i_sums_mask[BASE+:SIZE] & beta);
     end
 
-    assign o_sums[BASE+:SIZE] = bits;
+    assign o_sums[BASE+:SIZE] = bits_r;
   end
 
   // payload
   logic pay_gclk;
-  logic [A_MAX-1:0] payload;
+  logic [A_MAX-1:0] payload_r;
 
   ht_clkgate #(
       .FLOPS(A_MAX)
@@ -227,10 +227,10 @@ module ht_scllane
   );
 
   always_ff @(posedge pay_gclk) begin
-    payload <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & i_pay_bits);
+    payload_r <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & i_pay_bits);
   end
 
-  assign o_payload = payload;
+  assign o_payload = payload_r;
 
 `ifndef SYNTHESIS
   // writes only inside the lane's enable window
