@@ -5,11 +5,11 @@ module ht_crcsel
     input logic i_rst_n,
 
     // pass start
-    input logic                            i_start,
-    input logic [     A_W-1:0]             i_a,
-    input logic [         2:0]             i_rnti_count,
-    input logic [RNTI_MAX-1:0][RNTI_W-1:0] i_rnti,
-    input logic [   CRC_W-1:0]             i_crc_init,
+    input logic                                i_start,
+    input logic [         A_W-1:0]             i_a,
+    input logic [RNTI_COUNT_W-1:0]             i_rnti_count,
+    input logic [    RNTI_MAX-1:0][RNTI_W-1:0] i_rnti,
+    input logic [       CRC_W-1:0]             i_crc_init,
 
     // selection from the sorter
     input logic                          i_sel_valid,
@@ -22,10 +22,10 @@ module ht_crcsel
     input logic [  LIST-1:0][  PM_W-1:0] i_pm,
 
     // information bits of a node, up to 16 a cycle
-    input logic                        i_bits_valid,
-    input logic [     4:0]             i_bits_count,
-    input logic [    15:0][ROLE_W-1:0] i_bits_roles,
-    input logic [LIST-1:0][      15:0] i_bits,
+    input logic                                        i_bits_valid,
+    input logic [  NODE_BITS_W-1:0]                    i_bits_count,
+    input logic [NODE_BITS_MAX-1:0][       ROLE_W-1:0] i_bits_roles,
+    input logic [         LIST-1:0][NODE_BITS_MAX-1:0] i_bits,
 
     input logic i_end,
 
@@ -38,16 +38,16 @@ module ht_crcsel
     output logic [ K_W-1:0]             o_depth,
 
     // final selection
-    output logic              o_final_valid,
-    output logic              o_final_found,
-    output logic [LIST_W-1:0] o_final_lane,
-    output logic [       1:0] o_final_rnti_idx,
-    output logic [  PM_W-1:0] o_final_metric
+    output logic                  o_final_valid,
+    output logic                  o_final_found,
+    output logic [    LIST_W-1:0] o_final_lane,
+    output logic [RNTI_IDX_W-1:0] o_final_rnti_idx,
+    output logic [      PM_W-1:0] o_final_metric
 );
 
   localparam int POS_W = K_W + 1;
   localparam int PAIRS = LIST * (LIST - 1) / 2;
-  localparam int BATCH = 16;
+  localparam int BATCH = NODE_BITS_MAX;
   localparam int MARGIN_W = PM_W + 1;
 
   function automatic int pair_index(input int i, input int j);
@@ -81,14 +81,14 @@ module ht_crcsel
   logic [BATCH-1:0][POS_W-1:0] decode_pos_r;
   logic [BATCH-1:0][A_W-1:0] decode_row_r;
   logic [LIST-1:0][BATCH-1:0] decode_bits_r;
-  logic [4:0] decode_count_r;
+  logic [NODE_BITS_W-1:0] decode_count_r;
   logic check_valid_r;
   logic [BATCH-1:0][CRC_W-1:0] check_row_r;
   logic [BATCH-1:0][CRC_W-1:0] check_onehot_r;
   logic [BATCH-1:0] check_parity_r;
   logic [BATCH-1:0][RNTI_MAX-1:0] check_rnti_r;
   logic [LIST-1:0][BATCH-1:0] check_bits_r;
-  logic [4:0] check_count_r;
+  logic [NODE_BITS_W-1:0] check_count_r;
   logic batch_done;
   logic [LIST-1:0][CRC_W-1:0] batch_syndrome;
   logic [LIST-1:0][RNTI_MAX-1:0] batch_mask;
@@ -110,17 +110,17 @@ module ht_crcsel
   logic [PM_W-1:0] best_pm;
   logic [PM_W-1:0] lowest_pm;
   logic [RNTI_MAX-1:0] best_mask;
-  logic [1:0] best_rnti;
+  logic [RNTI_IDX_W-1:0] best_rnti;
   logic cand_valid_r;
   logic cand_any_r;
   logic [LIST_W-1:0] cand_lane_r;
-  logic [1:0] cand_rnti_r;
+  logic [RNTI_IDX_W-1:0] cand_rnti_r;
   logic [PM_W-1:0] cand_pm_r;
   logic [MARGIN_W-1:0] cand_limit_r;
   logic final_valid_r;
   logic final_found_r;
   logic [LIST_W-1:0] final_lane_r;
-  logic [1:0] final_rnti_r;
+  logic [RNTI_IDX_W-1:0] final_rnti_r;
   logic [PM_W-1:0] final_pm_r;
 
   assign sel_fork = i_sel_valid && i_sel_fork && !i_start;
@@ -181,7 +181,7 @@ module ht_crcsel
   always_ff @(posedge i_clk) begin
     if (batch_in) begin
       for (int j = 0; j < BATCH; j++) begin
-        decode_on_r[j]  <= 5'(j) < i_bits_count;
+        decode_on_r[j]  <= NODE_BITS_W'(j) < i_bits_count;
         decode_pos_r[j] <= pos_base_r - POS_W'(i_bits_roles[j]);
         decode_row_r[j] <= row_base_r - i_bits_roles[j];
       end
@@ -353,7 +353,7 @@ module ht_crcsel
 
     best_rnti = '0;
     for (int t = RNTI_MAX - 1; t >= 0; t--) begin
-      if (best_mask[t]) best_rnti = 2'(t);
+      if (best_mask[t]) best_rnti = RNTI_IDX_W'(t);
     end
   end
 
@@ -457,7 +457,8 @@ module ht_crcsel
 
     batch_in_block = 1'b1;
     for (int j = 0; j < BATCH; j++) begin
-      if (5'(j) < i_bits_count && POS_W'(i_bits_roles[j]) > pos_base_r) batch_in_block = 1'b0;
+      if (NODE_BITS_W'(j) < i_bits_count && POS_W'(i_bits_roles[j]) > pos_base_r)
+        batch_in_block = 1'b0;
     end
   end
 
@@ -494,7 +495,7 @@ module ht_crcsel
 
   a_rnti_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> i_rnti_count != '0 && i_rnti_count <= 3'(RNTI_MAX));
+    i_start |-> i_rnti_count != '0 && i_rnti_count <= RNTI_COUNT_W'(RNTI_MAX));
 
   a_start_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -509,7 +510,7 @@ module ht_crcsel
 
   a_batch_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    batch_in |-> i_bits_count != '0 && i_bits_count <= 5'(BATCH));
+    batch_in |-> i_bits_count != '0 && i_bits_count <= NODE_BITS_W'(BATCH));
 
   a_batch_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> batch_ordered);

@@ -13,14 +13,14 @@ module ht_frozen
     input  logic  i_done_ready,
 
     // decoder read ports, data one cycle after the request
-    input  logic                                       i_rd_bank,
-    input  logic        [   FRZ_ROW_W-1:0]             i_frz_row,
-    output logic        [FRZ_ROW_BITS-1:0]             o_frz_bits,
-    input  logic        [      ROLE_W-1:0]             i_role_idx,
-    output logic        [            15:0][ROLE_W-1:0] o_roles,
-    input  logic        [      NODE_W-1:0]             i_node_idx,
-    output node_class_e                                o_node_class,
-    output logic        [       CRC_W-1:0]             o_crc_init,
+    input  logic                            i_rd_bank,
+    input  logic         [   FRZ_ROW_W-1:0] i_frz_row,
+    output logic         [FRZ_ROW_BITS-1:0] o_frz_bits,
+    input  logic         [      ROLE_W-1:0] i_role_idx,
+    output role_window_t                    o_roles,
+    input  logic         [      NODE_W-1:0] i_node_idx,
+    output node_class_e                     o_node_class,
+    output logic         [       CRC_W-1:0] o_crc_init,
 
     input logic [1:0] i_bank_gate_en
 );
@@ -244,7 +244,7 @@ module ht_frozen
   logic [LEAF_W-1:0] rd_leaf;
   node_class_e rd_class;
   logic [FRZ_ROW_BITS-1:0] frz_bits_r;
-  logic [15:0][ROLE_W-1:0] roles_r;
+  role_window_t roles_r;
   node_class_e node_class_r;
 
   // build control
@@ -664,7 +664,7 @@ module ht_frozen
       node_class_r <= NODE_GENERAL;
     end else begin
       frz_bits_r <= rd_frozen[i_frz_row*FRZ_ROW_BITS+:FRZ_ROW_BITS];
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < ROLE_WINDOW; i++) begin
         roles_r[i] <= role_window[(LANE_W+1)'(i_role_idx[LANE_W-1:0])+(LANE_W+1)'(i)];
       end
       node_class_r <= rd_class;

@@ -3,6 +3,7 @@ package ht_pkg;
   // sizes
   parameter int LIST = 8;
   parameter int PE = 64;
+  parameter int PE_GROUPS = 4;
   parameter int NMAX = 512;
   parameter int LLR_IN_W = 6;
   parameter int LLR_W = 8;
@@ -24,6 +25,8 @@ package ht_pkg;
   localparam int CRC_W = 24;
   localparam int RNTI_W = 16;
   localparam int RNTI_MAX = 4;
+  localparam int RNTI_COUNT_W = $clog2(RNTI_MAX + 1);
+  localparam int RNTI_IDX_W = $clog2(RNTI_MAX);
   localparam int K_MAX = A_MAX + CRC_W;
   localparam int K_W = 7;
   localparam int E_MAX = 1728;
@@ -56,6 +59,7 @@ package ht_pkg;
   localparam int FRZ_ROWS = NMAX / FRZ_ROW_BITS;
   localparam int FRZ_ROW_W = $clog2(FRZ_ROWS);
   localparam int ROLE_W = 7;
+  localparam int ROLE_WINDOW = 16;
   localparam int NODE_W = NMAX_LOG + 1;
 
   // bus widths
@@ -83,6 +87,7 @@ package ht_pkg;
   localparam int SLOT_WORD_W = $clog2(SLOT_WORDS);
   localparam int LEVELS = 5;
   localparam int LINES = 2 * LEVELS;
+  localparam int LEVEL_IDX_W = $clog2(LEVELS);
 
   // register map, byte addresses
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -152,6 +157,9 @@ package ht_pkg;
     NODE_SPC = 3'd4
   } node_class_e;
 
+  // roles of one table read
+  typedef logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_window_t;
+
   // candidate word of a job
   typedef struct packed {
     logic [8:0] reserved_hi;
@@ -174,7 +182,7 @@ package ht_pkg;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] llr_base;
     logic [COUNT_W-1:0] cand_count;
-    logic [2:0] rnti_count;
+    logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t [1:0][LEVELS-1:0] line;
   } job_hdr_t;
@@ -201,7 +209,7 @@ package ht_pkg;
     logic [A_MAX-1:0] payload;
     logic [PM_W-1:0] metric;
     logic [CAND_W-1:0] cand;
-    logic [1:0] rnti_idx;
+    logic [RNTI_IDX_W-1:0] rnti_idx;
     logic [2:0] reserved;
     logic aborted;
     logic reran;
@@ -214,7 +222,7 @@ package ht_pkg;
     logic crc_abort;
     logic line_abort;
     logic in_line;
-    logic [1:0] rnti_idx;
+    logic [RNTI_IDX_W-1:0] rnti_idx;
     logic [PM_W-1:0] metric;
     logic [K_W-1:0] depth;
     logic [A_MAX-1:0] payload;
@@ -225,7 +233,7 @@ package ht_pkg;
     code_t code;
     logic list8;
     logic bank;
-    logic [2:0] rnti_count;
+    logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t line;
   } pass_cfg_t;
@@ -311,14 +319,14 @@ package ht_pkg;
   endfunction
 
   // level code 1, 2, 4, 8 or 16 to its index 0 to 4
-  function automatic logic [2:0] level_index(input logic [LEVEL_W-1:0] level);
+  function automatic logic [LEVEL_IDX_W-1:0] level_index(input logic [LEVEL_W-1:0] level);
     unique case (level)
-      5'd1: return 3'd0;
-      5'd2: return 3'd1;
-      5'd4: return 3'd2;
-      5'd8: return 3'd3;
-      5'd16: return 3'd4;
-      default: return 3'd7;
+      5'd1: return LEVEL_IDX_W'(0);
+      5'd2: return LEVEL_IDX_W'(1);
+      5'd4: return LEVEL_IDX_W'(2);
+      5'd8: return LEVEL_IDX_W'(3);
+      5'd16: return LEVEL_IDX_W'(4);
+      default: return '1;
     endcase
   endfunction
 

@@ -6,7 +6,6 @@ package ht_scl_pkg;
   localparam int STAGE_W = 4;
   localparam int MEM_STAGES = NMAX_LOG - 1;
   localparam int PE_LOG = $clog2(PE);
-  localparam int PE_GROUPS = 4;
   localparam int PE_GROUP = PE / PE_GROUPS;
   localparam int SUM_W = NMAX - 1;
   localparam int NODE_SUM_W = LLR_W - 1 + $clog2(2 * PE);

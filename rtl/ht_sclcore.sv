@@ -20,14 +20,14 @@ module ht_sclcore
     input  logic [1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] i_ch_rd_data,
 
     // code tables
-    output logic                                       o_tab_bank,
-    output logic        [   FRZ_ROW_W-1:0]             o_frz_row,
-    input  logic        [FRZ_ROW_BITS-1:0]             i_frz_bits,
-    output logic        [      ROLE_W-1:0]             o_role_idx,
-    input  logic        [            15:0][ROLE_W-1:0] i_roles,
-    output logic        [      NODE_W-1:0]             o_node_idx,
-    input  node_class_e                                i_node_class,
-    input  logic        [       CRC_W-1:0]             i_crc_init,
+    output logic                            o_tab_bank,
+    output logic         [   FRZ_ROW_W-1:0] o_frz_row,
+    input  logic         [FRZ_ROW_BITS-1:0] i_frz_bits,
+    output logic         [      ROLE_W-1:0] o_role_idx,
+    input  role_window_t                    i_roles,
+    output logic         [      NODE_W-1:0] o_node_idx,
+    input  node_class_e                     i_node_class,
+    input  logic         [       CRC_W-1:0] i_crc_init,
 
     // sorter
     output logic                        o_sort_start,
@@ -41,31 +41,31 @@ module ht_sclcore
     input  logic [  LIST-1:0][PM_W-1:0] i_pm,
 
     // crc and selection
-    output logic                            o_crc_start,
-    output logic [     A_W-1:0]             o_crc_a,
-    output logic [         2:0]             o_crc_rnti_count,
-    output logic [RNTI_MAX-1:0][RNTI_W-1:0] o_crc_rnti,
-    output logic [   CRC_W-1:0]             o_crc_init,
-    output logic                            o_bits_valid,
-    output logic [         4:0]             o_bits_count,
-    output logic [        15:0][ROLE_W-1:0] o_bits_roles,
-    output logic [    LIST-1:0][      15:0] o_bits,
-    output logic                            o_end,
-    input  logic                            i_upd_valid,
-    input  logic [    LIST-1:0][LIST_W-1:0] i_upd_parent,
-    input  logic [    LIST-1:0]             i_upd_bit,
-    input  logic [    LIST-1:0]             i_live,
-    input  logic                            i_abort,
-    input  logic [     K_W-1:0]             i_depth,
-    input  logic                            i_final_valid,
-    input  logic                            i_final_found,
-    input  logic [  LIST_W-1:0]             i_final_lane,
-    input  logic [         1:0]             i_final_rnti_idx,
-    input  logic [    PM_W-1:0]             i_final_metric,
+    output logic                                        o_crc_start,
+    output logic [          A_W-1:0]                    o_crc_a,
+    output logic [ RNTI_COUNT_W-1:0]                    o_crc_rnti_count,
+    output logic [     RNTI_MAX-1:0][       RNTI_W-1:0] o_crc_rnti,
+    output logic [        CRC_W-1:0]                    o_crc_init,
+    output logic                                        o_bits_valid,
+    output logic [  NODE_BITS_W-1:0]                    o_bits_count,
+    output logic [NODE_BITS_MAX-1:0][       ROLE_W-1:0] o_bits_roles,
+    output logic [         LIST-1:0][NODE_BITS_MAX-1:0] o_bits,
+    output logic                                        o_end,
+    input  logic                                        i_upd_valid,
+    input  logic [         LIST-1:0][       LIST_W-1:0] i_upd_parent,
+    input  logic [         LIST-1:0]                    i_upd_bit,
+    input  logic [         LIST-1:0]                    i_live,
+    input  logic                                        i_abort,
+    input  logic [          K_W-1:0]                    i_depth,
+    input  logic                                        i_final_valid,
+    input  logic                                        i_final_found,
+    input  logic [       LIST_W-1:0]                    i_final_lane,
+    input  logic [   RNTI_IDX_W-1:0]                    i_final_rnti_idx,
+    input  logic [         PM_W-1:0]                    i_final_metric,
 
     // clock enables
     input logic [LIST-1:0] i_lane_gate_en,
-    input logic [     3:0] i_pe_gate_en
+    input logic [PE_GROUPS-1:0] i_pe_gate_en
 );
 
   localparam int END_DELAY = 3;
@@ -570,7 +570,7 @@ module ht_sclcore
   assign o_end = end_r;
 
   assign o_bits_valid = bits_valid_r;
-  assign o_bits_count = 5'(bits_count_r);
+  assign o_bits_count = bits_count_r;
   assign o_bits_roles = node_roles;
   assign o_bits = bits_r;
 

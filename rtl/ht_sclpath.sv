@@ -66,7 +66,7 @@ module ht_sclpath
 
     // clock enables
     input logic [LIST-1:0] i_lane_gate_en,
-    input logic [     3:0] i_pe_gate_en
+    input logic [PE_GROUPS-1:0] i_pe_gate_en
 );
 
   typedef logic [7:0] stage_base_t[2**STAGE_W];

@@ -11,12 +11,12 @@ module ht_sclseq
     input logic               i_stop,
 
     // code tables, data one cycle after the address
-    output logic        [   FRZ_ROW_W-1:0]             o_frz_row,
-    input  logic        [FRZ_ROW_BITS-1:0]             i_frz_bits,
-    output logic        [      ROLE_W-1:0]             o_role_idx,
-    input  logic        [            15:0][ROLE_W-1:0] i_roles,
-    output logic        [      NODE_W-1:0]             o_node_idx,
-    input  node_class_e                                i_node_class,
+    output logic         [   FRZ_ROW_W-1:0] o_frz_row,
+    input  logic         [FRZ_ROW_BITS-1:0] i_frz_bits,
+    output logic         [      ROLE_W-1:0] o_role_idx,
+    input  role_window_t                    i_roles,
+    output logic         [      NODE_W-1:0] o_node_idx,
+    input  node_class_e                     i_node_class,
 
     // step in the issue stage
     output logic  o_step_valid,
@@ -34,7 +34,6 @@ module ht_sclseq
     output logic        [  NODE_BITS_W-1:0]             o_node_count
 );
 
-  localparam int ROLE_WINDOW = 16;
   localparam int WINDOW_W = $clog2(ROLE_WINDOW);
   localparam int FRZ_ROW_LOG = $clog2(FRZ_ROW_BITS);
   localparam int LOAD_CYCLES = 3;

@@ -55,10 +55,10 @@ module ht_search
     output job_stats_t o_rec_stats,
 
     // clock enables, one cycle ahead of use
-    output logic [LIST-1:0] o_lane_gate_en,
-    output logic [     3:0] o_pe_gate_en,
-    output logic [     1:0] o_llr_bank_gate_en,
-    output logic [     1:0] o_tab_bank_gate_en
+    output logic [     LIST-1:0] o_lane_gate_en,
+    output logic [PE_GROUPS-1:0] o_pe_gate_en,
+    output logic [          1:0] o_llr_bank_gate_en,
+    output logic [          1:0] o_tab_bank_gate_en
 );
 
   // job tables
@@ -74,7 +74,7 @@ module ht_search
   logic [CAND_W-1:0] cand_idx;
   logic cand_error;
   code_t cand_code;
-  logic [2:0] cand_level_idx;
+  logic [LEVEL_IDX_W-1:0] cand_level_idx;
   logic [LEVEL_W-1:0] cand_level;
   logic [CCE_W-1:0] cand_cce;
   logic [CCE_W-1:0] cand_last_cce;

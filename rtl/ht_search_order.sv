@@ -29,22 +29,21 @@ module ht_search_order
     input logic i_retired_tag,
 
     // candidates in window order
-    output logic                o_cand_valid,
-    input  logic                i_cand_ready,
-    output logic                o_cand_tag,
-    output logic                o_cand_first,
-    output logic  [ CAND_W-1:0] o_cand_idx,
-    output logic                o_cand_error,
-    output code_t               o_cand_code,
-    output logic  [        2:0] o_cand_level_idx,
-    output logic  [LEVEL_W-1:0] o_cand_level,
-    output logic  [  CCE_W-1:0] o_cand_cce,
-    output logic  [  CCE_W-1:0] o_cand_last_cce
+    output logic                    o_cand_valid,
+    input  logic                    i_cand_ready,
+    output logic                    o_cand_tag,
+    output logic                    o_cand_first,
+    output logic  [     CAND_W-1:0] o_cand_idx,
+    output logic                    o_cand_error,
+    output code_t                   o_cand_code,
+    output logic  [LEVEL_IDX_W-1:0] o_cand_level_idx,
+    output logic  [    LEVEL_W-1:0] o_cand_level,
+    output logic  [      CCE_W-1:0] o_cand_cce,
+    output logic  [      CCE_W-1:0] o_cand_last_cce
 );
 
   localparam int WINDOWS = 16;
   localparam int WINDOW_W = $clog2(WINDOWS);
-  localparam int LEVEL_IDX_W = 3;
   localparam int CCE_SUM_W = CCE_W + 1;
 
   typedef struct packed {

@@ -35,7 +35,6 @@ module ht_search_ret
   localparam int RAM_ADDR_W = $clog2(SLOTS_RAM);
   localparam int SIG_W = 24;
   localparam int STAT_W = 16;
-  localparam int RNTI_IDX_W = 2;
 
   typedef enum logic [3:0] {
     RT_IDLE,

@@ -7,17 +7,17 @@ module ht_search_seq
     input logic i_rst_n,
 
     // candidates in window order
-    input  logic                i_cand_valid,
-    output logic                o_cand_ready,
-    input  logic                i_cand_tag,
-    input  logic                i_cand_first,
-    input  logic  [ CAND_W-1:0] i_cand_idx,
-    input  logic                i_cand_error,
-    input  code_t               i_cand_code,
-    input  logic  [        2:0] i_cand_level_idx,
-    input  logic  [LEVEL_W-1:0] i_cand_level,
-    input  logic  [  CCE_W-1:0] i_cand_cce,
-    input  logic  [  CCE_W-1:0] i_cand_last_cce,
+    input  logic                    i_cand_valid,
+    output logic                    o_cand_ready,
+    input  logic                    i_cand_tag,
+    input  logic                    i_cand_first,
+    input  logic  [     CAND_W-1:0] i_cand_idx,
+    input  logic                    i_cand_error,
+    input  code_t                   i_cand_code,
+    input  logic  [LEVEL_IDX_W-1:0] i_cand_level_idx,
+    input  logic  [    LEVEL_W-1:0] i_cand_level,
+    input  logic  [      CCE_W-1:0] i_cand_cce,
+    input  logic  [      CCE_W-1:0] i_cand_last_cce,
 
     // job tables
     input job_hdr_t [1:0] i_hdr,
@@ -70,14 +70,12 @@ module ht_search_seq
     input  logic                i_ret_tag,
 
     // clock enables
-    output logic [LIST-1:0] o_lane_gate_en,
-    output logic [     3:0] o_pe_gate_en,
-    output logic [     1:0] o_llr_bank_gate_en,
-    output logic [     1:0] o_tab_bank_gate_en
+    output logic [     LIST-1:0] o_lane_gate_en,
+    output logic [PE_GROUPS-1:0] o_pe_gate_en,
+    output logic [          1:0] o_llr_bank_gate_en,
+    output logic [          1:0] o_tab_bank_gate_en
 );
 
-  localparam int LEVEL_IDX_W = 3;
-  localparam int PE_GROUPS = 4;
   localparam int LOADS_AHEAD = 2;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(2'b11);
   localparam logic [LIST-1:0] LANES_L8 = '1;

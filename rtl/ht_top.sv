@@ -131,7 +131,7 @@ module ht_top
 
   // clock enables
   logic [LIST-1:0] lane_gate_en;
-  logic [3:0] pe_gate_en;
+  logic [PE_GROUPS-1:0] pe_gate_en;
   logic [1:0] llr_bank_gate_en;
   logic [1:0] tab_bank_gate_en;
 
@@ -144,7 +144,7 @@ module ht_top
   logic [FRZ_ROW_W-1:0] frz_row;
   logic [FRZ_ROW_BITS-1:0] frz_bits;
   logic [ROLE_W-1:0] role_idx;
-  logic [15:0][ROLE_W-1:0] roles;
+  role_window_t roles;
   logic [NODE_W-1:0] node_idx;
   node_class_e node_class;
   logic [CRC_W-1:0] tab_crc_init;
@@ -166,13 +166,13 @@ module ht_top
   logic [LIST-1:0][PM_W-1:0] pm;
   logic crc_start;
   logic [A_W-1:0] crc_a;
-  logic [2:0] crc_rnti_count;
+  logic [RNTI_COUNT_W-1:0] crc_rnti_count;
   logic [RNTI_MAX-1:0][RNTI_W-1:0] crc_rnti;
   logic [CRC_W-1:0] crc_init;
   logic bits_valid;
-  logic [4:0] bits_count;
-  logic [15:0][ROLE_W-1:0] bits_roles;
-  logic [LIST-1:0][15:0] bits;
+  logic [NODE_BITS_W-1:0] bits_count;
+  logic [NODE_BITS_MAX-1:0][ROLE_W-1:0] bits_roles;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] bits;
   logic dec_end;
   logic crc_upd_valid;
   logic [LIST-1:0][LIST_W-1:0] crc_upd_parent;
@@ -183,7 +183,7 @@ module ht_top
   logic final_valid;
   logic final_found;
   logic [LIST_W-1:0] final_lane;
-  logic [1:0] final_rnti_idx;
+  logic [RNTI_IDX_W-1:0] final_rnti_idx;
   logic [PM_W-1:0] final_metric;
 
   ht_bus u_bus (
