@@ -11,12 +11,9 @@ NMAX = 512
 IL_MAX = 164
 
 
-def sv_array(name, width, values, per_line=16):
-    lines = []
-    for start in range(0, len(values), per_line):
-        chunk = values[start:start + per_line]
-        lines.append("      " + ", ".join(f"{width}'d{v}" for v in chunk))
-    body = ",\n".join(lines)
+def sv_array(name, width, values):
+    # one entry a line, as Verible lays out a pattern longer than a line
+    body = ",\n".join(f"      {width}'d{v}" for v in values)
     return (f"  localparam logic [{width - 1}:0] {name}[{len(values)}] = '{{\n"
             f"{body}\n  }};\n")
 
