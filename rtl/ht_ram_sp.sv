@@ -72,6 +72,10 @@ module ht_ram_sp #(
     assert (DEPTH >= 2 && 2 ** ADDR_W == DEPTH)
     else $fatal(1, "ht_ram_sp depth must be a power of two");
   end
+
+  // a write is always enabled, and read data changes only on a read as in the macros
+  assert property (@(posedge i_clk) i_we |-> i_en);
+  assert property (@(posedge i_clk) !(i_en && !i_we) |=> $stable(o_rdata));
 `endif
 
 endmodule

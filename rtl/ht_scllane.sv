@@ -149,6 +149,7 @@ module ht_scllane
 
   for (genvar i = 0; i < PE; i++) begin : g_pe
     ht_sclpe u_pe (
+        .i_clk(i_clk),
         .i_op (i_op),
         .i_sum(pe_sum[i]),
         .i_a  (opd_a[i]),

@@ -2,6 +2,7 @@ module ht_sclpe
   import ht_pkg::*;
   import ht_scl_pkg::*;
 (
+    input  logic                 i_clk,
     input  step_op_e             i_op,
     input  logic                 i_sum,
     input  logic     [LLR_W-1:0] i_a,
@@ -40,5 +41,30 @@ module ht_sclpe
   assign g_llr = (sign_a == sign_b) ? {sign_b, sum_sat}
       : b_below_a ? {sign_a, a_minus_b} : {sign_b, b_minus_a[MAG_W-1:0]};
   assign o_llr = (i_op == OP_F) ? f_llr : g_llr;
+
+`ifndef SYNTHESIS
+  // f and g checked in two's complement, where -0 and +0 are the same value
+  // the clock only samples the assertions, the module itself is combinational
+  int value_a;
+  int value_b;
+  int value_out;
+  int f_expect;
+  int g_expect;
+
+  assign value_a   = sign_a ? -int'(mag_a) : int'(mag_a);
+  assign value_b   = sign_b ? -int'(mag_b) : int'(mag_b);
+  assign value_out = o_llr[LLR_W-1] ? -int'(o_llr[MAG_W-1:0]) : int'(o_llr[MAG_W-1:0]);
+
+  always_comb begin
+    f_expect = (mag_a < mag_b) ? int'(mag_a) : int'(mag_b);
+    if (sign_a != sign_b) f_expect = -f_expect;
+    g_expect = value_a + value_b;
+    if (g_expect > LLR_MAX) g_expect = LLR_MAX;
+    if (g_expect < -LLR_MAX) g_expect = -LLR_MAX;
+  end
+
+  assert property (@(posedge i_clk) i_op == OP_F |-> value_out == f_expect);
+  assert property (@(posedge i_clk) i_op == OP_G |-> value_out == g_expect);
+`endif
 
 endmodule

@@ -2,6 +2,7 @@ module ht_search_lowest #(
     parameter int WIDTH = 48,
     parameter int GROUP = 8
 ) (
+    input  logic                     i_clk,
     input  logic [        WIDTH-1:0] i_vec,
     output logic                     o_any,
     output logic [        WIDTH-1:0] o_onehot,
@@ -54,6 +55,15 @@ module ht_search_lowest #(
     assert (WIDTH % GROUP == 0 && GROUP >= 2)
     else $fatal(1, "ht_search_lowest width must be a multiple of the group");
   end
+
+  // the clock only samples the assertions, the module itself is combinational
+  logic [WIDTH-1:0] lowest_bit;
+
+  assign lowest_bit = i_vec & (~i_vec + 1'b1);
+
+  assert property (@(posedge i_clk) o_any == |i_vec);
+  assert property (@(posedge i_clk) o_onehot == lowest_bit);
+  assert property (@(posedge i_clk) o_any |-> o_onehot[o_idx]);
 `endif
 
 endmodule

@@ -270,6 +270,7 @@ module ht_search_order
   ht_search_lowest #(
       .WIDTH(WINDOWS)
   ) u_window (
+      .i_clk(i_clk),
       .i_vec(occupied),
       .o_any(occupied_any),
       .o_onehot(occupied_onehot),
@@ -291,6 +292,7 @@ module ht_search_order
   ht_search_lowest #(
       .WIDTH(CAND_MAX)
   ) u_pick (
+      .i_clk(i_clk),
       .i_vec(match),
       .o_any(match_any),
       .o_onehot(match_onehot),

@@ -166,6 +166,7 @@ module ht_search_ret
   ht_search_lowest #(
       .WIDTH(CAND_MAX)
   ) u_match (
+      .i_clk(i_clk),
       .i_vec(match_r),
       .o_any(match_any),
       .o_onehot(match_onehot),

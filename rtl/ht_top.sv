@@ -504,4 +504,59 @@ module ht_top
       .o_final_metric  (final_metric)
   );
 
+`ifndef SYNTHESIS
+  localparam int CONTROL_OUTPUTS = 11;
+
+  logic [CONTROL_OUTPUTS-1:0] port_control;
+  logic rc_busy_r;
+  logic rc_bank_r;
+  logic build_busy_r;
+  logic build_bank_r;
+
+  assign port_control = {
+    o_axil_awready,
+    o_axil_wready,
+    o_axil_bvalid,
+    o_axil_arready,
+    o_axil_rvalid,
+    o_axi_arvalid,
+    o_axi_rready,
+    o_axi_awvalid,
+    o_axi_wvalid,
+    o_axi_bready,
+    o_irq
+  };
+
+  // recovery and table build in flight, from the handshakes alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rc_busy_r <= 1'b0;
+      build_busy_r <= 1'b0;
+    end else begin
+      if (rc_valid && rc_ready) rc_busy_r <= 1'b1;
+      else if (rc_done_valid && rc_done_ready) rc_busy_r <= 1'b0;
+      if (build_valid && build_ready) build_busy_r <= 1'b1;
+      else if (build_done_valid && build_done_ready) build_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rc_valid && rc_ready) rc_bank_r <= rc_bank;
+    if (build_valid && build_ready) build_bank_r <= build_bank;
+  end
+
+  // every ready, valid and interrupt output low in reset and known after it
+  assert property (@(posedge i_clk) !i_rst_n |-> port_control == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(port_control));
+
+  // a pass starts only on a bank whose llrs and tables are complete
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_valid && pass_ready |-> !(rc_busy_r && rc_bank_r == pass_cfg.bank)
+      && !(build_busy_r && build_bank_r == pass_cfg.bank));
+
+  // the decoder never reads the channel bank that recovery is writing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ch_rd_en |-> !(rc_busy_r && rc_bank_r == ch_rd_bank));
+`endif
+
 endmodule
