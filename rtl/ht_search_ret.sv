@@ -35,7 +35,6 @@ module ht_search_ret
   localparam int RAM_ADDR_W = $clog2(SLOTS_RAM);
   localparam int SIG_W = 24;
   localparam int STAT_W = 16;
-  localparam int RNTI_IDX_W = 2;
 
   typedef enum logic [3:0] {
     RT_IDLE,
@@ -167,6 +166,7 @@ module ht_search_ret
   ht_search_lowest #(
       .WIDTH(CAND_MAX)
   ) u_match (
+      .i_clk(i_clk),
       .i_vec(match_r),
       .o_any(match_any),
       .o_onehot(match_onehot),

@@ -131,7 +131,7 @@ module ht_top
 
   // clock enables
   logic [LIST-1:0] lane_gate_en;
-  logic [3:0] pe_gate_en;
+  logic [PE_GROUPS-1:0] pe_gate_en;
   logic [1:0] llr_bank_gate_en;
   logic [1:0] tab_bank_gate_en;
 
@@ -144,7 +144,7 @@ module ht_top
   logic [FRZ_ROW_W-1:0] frz_row;
   logic [FRZ_ROW_BITS-1:0] frz_bits;
   logic [ROLE_W-1:0] role_idx;
-  logic [15:0][ROLE_W-1:0] roles;
+  role_window_t roles;
   logic [NODE_W-1:0] node_idx;
   node_class_e node_class;
   logic [CRC_W-1:0] tab_crc_init;
@@ -166,13 +166,13 @@ module ht_top
   logic [LIST-1:0][PM_W-1:0] pm;
   logic crc_start;
   logic [A_W-1:0] crc_a;
-  logic [2:0] crc_rnti_count;
+  logic [RNTI_COUNT_W-1:0] crc_rnti_count;
   logic [RNTI_MAX-1:0][RNTI_W-1:0] crc_rnti;
   logic [CRC_W-1:0] crc_init;
   logic bits_valid;
-  logic [4:0] bits_count;
-  logic [15:0][ROLE_W-1:0] bits_roles;
-  logic [LIST-1:0][15:0] bits;
+  logic [NODE_BITS_W-1:0] bits_count;
+  logic [NODE_BITS_MAX-1:0][ROLE_W-1:0] bits_roles;
+  logic [LIST-1:0][NODE_BITS_MAX-1:0] bits;
   logic dec_end;
   logic crc_upd_valid;
   logic [LIST-1:0][LIST_W-1:0] crc_upd_parent;
@@ -183,7 +183,7 @@ module ht_top
   logic final_valid;
   logic final_found;
   logic [LIST_W-1:0] final_lane;
-  logic [1:0] final_rnti_idx;
+  logic [RNTI_IDX_W-1:0] final_rnti_idx;
   logic [PM_W-1:0] final_metric;
 
   ht_bus u_bus (
@@ -503,5 +503,60 @@ module ht_top
       .o_final_rnti_idx(final_rnti_idx),
       .o_final_metric  (final_metric)
   );
+
+`ifndef SYNTHESIS
+  localparam int CONTROL_OUTPUTS = 11;
+
+  logic [CONTROL_OUTPUTS-1:0] port_control;
+  logic rc_busy_r;
+  logic rc_bank_r;
+  logic build_busy_r;
+  logic build_bank_r;
+
+  assign port_control = {
+    o_axil_awready,
+    o_axil_wready,
+    o_axil_bvalid,
+    o_axil_arready,
+    o_axil_rvalid,
+    o_axi_arvalid,
+    o_axi_rready,
+    o_axi_awvalid,
+    o_axi_wvalid,
+    o_axi_bready,
+    o_irq
+  };
+
+  // recovery and table build in flight, from the handshakes alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rc_busy_r <= 1'b0;
+      build_busy_r <= 1'b0;
+    end else begin
+      if (rc_valid && rc_ready) rc_busy_r <= 1'b1;
+      else if (rc_done_valid && rc_done_ready) rc_busy_r <= 1'b0;
+      if (build_valid && build_ready) build_busy_r <= 1'b1;
+      else if (build_done_valid && build_done_ready) build_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rc_valid && rc_ready) rc_bank_r <= rc_bank;
+    if (build_valid && build_ready) build_bank_r <= build_bank;
+  end
+
+  // every ready, valid and interrupt output low in reset and known after it
+  assert property (@(posedge i_clk) !i_rst_n |-> port_control == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(port_control));
+
+  // a pass starts only on a bank whose llrs and tables are complete
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_valid && pass_ready |-> !(rc_busy_r && rc_bank_r == pass_cfg.bank)
+      && !(build_busy_r && build_bank_r == pass_cfg.bank));
+
+  // the decoder never reads the channel bank that recovery is writing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ch_rd_en |-> !(rc_busy_r && rc_bank_r == ch_rd_bank));
+`endif
 
 endmodule
