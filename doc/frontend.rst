@@ -73,9 +73,9 @@ Clocking and reads
 Each channel bank is 512 entries of 8 bits in flops behind its own clock gate,
 enabled by ``i_bank_gate_en``. The read register of ``o_rd_data`` (1,024
 flops) is clocked only in cycles with ``i_rd_en`` and during reset, and the
-pipeline from intake to write (864 flops) only while a candidate is
-between its start and done handshakes. Entries from ``N`` on hold the fill
-value.
+pipeline from intake to write (748 flops in the synthesized netlist) only
+while a candidate is between its start and done handshakes. Entries from ``N``
+on hold the fill value.
 
 Table build
 -----------
@@ -129,10 +129,11 @@ full build starts.
      - 1
      - 28
 
-Both banks sit in flops behind their own clock gates. The build datapath
-(1,341 flops) is clocked only from the build handshake to the done
-handshake. Tags, 19 bits and a valid bit per bank, and the read registers are
-ungated.
+Both banks sit in flops behind their own clock gates. A node above two leaves
+is never SPC and class entry 0 is never written, so synthesis keeps 2,657
+flops a bank. The build datapath (1,290 flops in the synthesized netlist) is
+clocked only from the build handshake to the done handshake. Tags, 19 bits and
+a valid bit per bank, and the read registers are ungated.
 
 Reads
 ~~~~~

@@ -236,11 +236,16 @@ them.
      - 960
      - candidate word for table ``t``
    * - ``u_order.g_table[t].u_header_gate``
-     - 434
+     - 433
      - job start into table ``t``
    * - ``u_ret.u_table_gate``
-     - 2,352
+     - 3,136
      - result written to the store
+
+The flop counts are those of the synthesized netlist. The top bit of the
+candidate count in a header is always zero and is dropped. The compare table
+is built with a row for each of the 64 values of the candidate index, 16 more
+than the slots.
 
 Build options
 -------------

@@ -305,7 +305,8 @@ module ht_frozen
     end
   end
 
-  // build datapath, clocked only while a build runs
+  // build datapath, clocked only while a build runs. Synthesis removes 116 of these flops, the
+  // constant and repeated bits of the prefix counts, the pattern lanes and the split flags.
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -348,7 +349,7 @@ module ht_frozen
             r5_high_mask_r,
             split_flags_r
           }
-      ))
+      ) - 116)
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
@@ -583,8 +584,12 @@ module ht_frozen
     logic [CRC_W-1:0] crc_init_r;
     logic [N_LOG_W-1:0] n_log_r;
 
+    // class entry 0 is never written, and a node above two leaves is never spc, so synthesis
+    // keeps neither that entry nor the spc bit of those nodes
+    localparam int CLASS_CONST_BITS = $bits(node_class_e) + NMAX / 2;
+
     ht_clkgate #(
-        .FLOPS($bits({frozen_r, role_r, class_r, crc_init_r, n_log_r}))
+        .FLOPS($bits({frozen_r, role_r, class_r, crc_init_r, n_log_r}) - CLASS_CONST_BITS)
     ) u_gate (
         .i_clk (i_clk),
         .i_en  (i_bank_gate_en[b]),

@@ -212,7 +212,8 @@ module ht_ratercv
     end
   end
 
-  // recovery datapath, clocked only while a candidate runs
+  // recovery datapath, clocked only while a candidate runs. Synthesis removes 116 of these flops,
+  // the repeated upper bits of the LLR stages and constant bits of the sub-block addresses.
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -239,7 +240,7 @@ module ht_ratercv
             d_half_r,
             d_quarter_r
           }
-      ))
+      ) - 116)
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),

@@ -139,8 +139,11 @@ module ht_sclnode
   // datapath clock, running only while a node moves
   assign node_en = i_load || load_r || cmp_r || pending_r || i_fork_valid;
 
+  // the penalties fill 7 and 9 of their 16 bits, so synthesis keeps 16 fewer flops a lane
   ht_clkgate #(
-      .FLOPS($bits({mag_r, hard_r, first_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}))
+      .FLOPS($bits(
+          {mag_r, hard_r, first_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}
+      ) - LIST * (2 * PM_W - 16))
   ) u_node_gate (
       .i_clk (i_clk),
       .i_en  (node_en),

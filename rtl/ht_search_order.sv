@@ -166,8 +166,9 @@ module ht_search_order
         .o_gclk(word_clk)
     );
 
+    // the top bit of the candidate count is always zero, since the bus refuses counts above 48
     ht_clkgate #(
-        .FLOPS($bits(job_hdr_t))
+        .FLOPS($bits(job_hdr_t) - 1)
     ) u_header_gate (
         .i_clk (i_clk),
         .i_en  (header_en),

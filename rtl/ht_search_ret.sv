@@ -136,8 +136,10 @@ module ht_search_ret
     for (int w = 0; w < A_MAX / SIG_W; w++) res_sig ^= i_res_rec.payload[w*SIG_W+:SIG_W];
   end
 
+  // synthesis builds the table with a row for every value of the candidate index, 16 beyond the
+  // last slot
   ht_clkgate #(
-      .FLOPS(CAND_MAX * (RNTI_IDX_W + A_W + 2 * CCE_W + SIG_W))
+      .FLOPS(2 ** CAND_W * (RNTI_IDX_W + A_W + 2 * CCE_W + SIG_W))
   ) u_table_gate (
       .i_clk (i_clk),
       .i_en  (i_res_valid),
