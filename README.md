@@ -141,7 +141,7 @@ build (`default.*`) and on the build without cache and adaptive list
 |---|---|---|---|
 | cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
 | cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 15.79% / 16.41% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 15.86% / 16.47% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
 | mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
@@ -156,11 +156,10 @@ build (`default.*`) and on the build without cache and adaptive list
 | formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
 | mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
-| cells, full design before placement | | 894,939 | `make synth` |
+| cells, full design before placement | | 811,630 | `make synth` |
 | flip-flops / clock gates | | 85,026 / 237 | `make synth` |
-| cell area / macro area | | 110,970 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement, full design | no negative slack | -427 ps (missed), 1,253 failing endpoints | `make synth` |
-| worst setup slack of `ht_sclsum` alone after the fix below, register to register / from its inputs | no negative slack | +734 / +286 ps | `make synth TOP=ht_sclsum` |
+| cell area / macro area | | 102,233 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
 | `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
 | `ht_bus` netlist replay of `target36` in Icarus | control outputs known after reset from X, outputs equal to the RTL from a random state | from X met; from a random state failed on the line defaults, see the known issues | `make gates` |
 | power of `ht_bus` after global route with the activity of that replay, slow / fast corner | reported, not targeted | 7.53 / 11.2 mW | `make power` |
@@ -173,16 +172,14 @@ SNR (sigma 0.5 per coded bit, LLR scale 8): level 1 is left open and levels 2
 to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
 0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
 The enable fraction counts 85,026 flops, the figure of the `make synth` run
-above. In that run the flops behind 229 of the 237 clock gates equal their
-`FLOPS` values, and 8 differ where synthesis trimmed or merged flops (72,986
-counted against 72,890 in the netlist).
+above, in which the flops behind all 237 clock gates equal their `FLOPS`
+values (72,890 flops).
 
-The full synthesis ran on the design before one fix. Its failing paths, the
-ten worst of them listed, ran through the partial sums of the rate-0 and
-repetition penalties in `ht_sclsum`, which were accumulated as a chain of 15
-adders. The sums are now balanced adder trees with the same latency, and
-`ht_sclsum` alone meets the clock with the margins in the table. The full
-design has not been synthesized again since.
+The worst path of that run starts at the parent-select outputs of `ht_crcsel`
+and ends in the partial-sum registers of `ht_scllane`, and most of its delay is
+buffering of that fanout. The run read the RTL before the counters of the bus
+read master, the CCE cache and the job queue were given their reset and before
+the register renames and named widths, which change no logic otherwise.
 
 ## Known issues
 
@@ -198,6 +195,5 @@ Failing tests run in `make test` and are listed with their reasons in
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
 | The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
-| The full design missed the clock by 427 ps in its last `make synth`, before the adder-tree fix of `ht_sclsum` | the full run takes about 90 minutes and was not repeated after the fix, so the full design is not yet shown to meet 575 MHz |
-| Eight clock gates carry `FLOPS` values that differ from the flops synthesis leaves behind them | synthesis trims constant flops and merges others; the enable fraction moves by about 0.1% |
+| The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
 | CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
