@@ -11,8 +11,11 @@ TB_F := dv/tb/tb.f
 TB := $(filter %.sv,$(shell cat $(TB_F) 2>/dev/null)) $(wildcard dv/tb/*.svh)
 CASES := $(wildcard dv/tests/cases/*.case)
 RANDOM_SEEDS := 1 2 3
+SOAK_SEEDS := 11 12 13
+SOAK_JOBS := 6
 VECTORS := $(patsubst dv/tests/cases/%.case,$(BUILD)/vectors/%.vec,$(CASES)) \
-	$(foreach s,$(RANDOM_SEEDS),$(BUILD)/vectors/random_$(s).vec)
+	$(foreach s,$(RANDOM_SEEDS),$(BUILD)/vectors/random_$(s).vec) \
+	$(foreach s,$(SOAK_SEEDS),$(BUILD)/vectors/soak_$(s).vec)
 TABLES := $(BUILD)/vectors/tables.txt
 
 # builds: default (cache and adaptive list) and base (neither)
@@ -35,6 +38,10 @@ $(BUILD)/vectors/%.vec: dv/tests/cases/%.case dv/vectors/gen_vectors.py dv/vecto
 $(BUILD)/vectors/random_%.vec: dv/vectors/gen_vectors.py dv/vectors/ht_code.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/vectors/gen_vectors.py --random $* $@
+
+$(BUILD)/vectors/soak_%.vec: dv/vectors/gen_vectors.py dv/vectors/ht_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/vectors/gen_vectors.py --random $* $@ --jobs $(SOAK_JOBS)
 
 $(TABLES): dv/vectors/dump_tables.py dv/vectors/ht_code.py
 	@mkdir -p $(@D)

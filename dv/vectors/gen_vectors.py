@@ -210,15 +210,25 @@ def random_case(seed):
     return "\n".join(lines) + "\n"
 
 
+# several random jobs, each drawn on its own seed
+def random_jobs(seed, count):
+    if count == 1:
+        return random_case(seed)
+    return "".join(random_case(1000 * seed + j) for j in range(count))
+
+
 def main():
     parser = argparse.ArgumentParser(description="case file to vector file")
     parser.add_argument("case", nargs="?", help="case file")
     parser.add_argument("out", nargs="?", help="vector file")
     parser.add_argument("--random", nargs=2, metavar=("SEED", "OUT"), help="write a random job")
+    parser.add_argument("--jobs", type=int, default=1, help="random jobs in the file")
     args = parser.parse_args()
 
     if args.random:
-        text = random_case(int(args.random[0]))
+        if args.jobs < 1:
+            parser.error("--jobs takes a count of at least 1")
+        text = random_jobs(int(args.random[0]), args.jobs)
         out_path = Path(args.random[1])
     elif args.case and args.out:
         text = Path(args.case).read_text()
