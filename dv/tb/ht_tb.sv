@@ -151,6 +151,7 @@ module ht_tb
   bit finished;
 
   `include "ht_tb_extra_tests.svh"
+  `include "ht_tb_system_tests.svh"
 
   always @(posedge clk) begin
     if (env != null)
@@ -202,7 +203,8 @@ module ht_tb
     @(posedge clk);
 
     why = "";
-    run_extra_test(test_name, extra, why);
+    run_system_test(test_name, extra, why);
+    if (!extra) run_extra_test(test_name, extra, why);
     if (!extra) env.run_test(test_name, why);
     finish_test(why);
   end
