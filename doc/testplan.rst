@@ -388,6 +388,141 @@ a job may be read.
        error from its own fetch, so the beat is read five times and both
        builds expect the same records.
 
+System tests
+------------
+
+These tests run several jobs or disturb one, on both builds, with the
+records of every job checked against the reference model as in the decode
+tests. Jobs taken from several vector files (``+VEC`` and ``+VEC2`` to
+``+VEC6``) are placed in memory as for one file. The block has one clock and
+one reset, so ``reset_mid_job`` covers the reset of every clock domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Vectors
+     - Covers
+   * - ``ring_full_jobs``
+     - ``48cand``, ``mix48``, ``target36``, ``jobs2``
+     - Six jobs (189 records) staged back to back on a 50-record ring that
+       software reads three records every 700 cycles, so the queue fills,
+       jobs wait for room and the indices wrap at positions that are not
+       multiples of a job. At least three jobs must have waited for room.
+   * - ``queue_depths``
+     - ``jobs2``, ``smoke``, ``levels``, ``rnti_equal``, ``ratematch``,
+       ``equal_ke``
+     - Nine jobs with other bases, RNTI counts, candidate counts and line
+       words (list-8 words on every third job, list-2 words on the next),
+       each staged and queued while earlier jobs run. ``STATUS`` is read
+       before and after every doorbell, and a doorbell counts at the depth
+       read before it only when the count read after it is one higher. A
+       doorbell must be seen with 0, 1, 2 and 3 jobs held.
+   * - ``ring_moves``
+     - ``jobs2``, ``ratematch``, ``smoke``, ``equal_ke``
+     - The ring registers are written between jobs, after the next job is
+       staged and with records left unread: ``RING_BASE_LO`` alone (a ring
+       that starts three records short of a 4 KB boundary), ``RING_BASE_HI``
+       alone, ``RING_SIZE`` alone, then all three. All three indices read zero
+       after each write, and the records of the next job land from slot 0 of
+       the new ring.
+   * - ``both_errors``
+     - ``levels``, then ``smoke``
+     - A read error on one beat inside a CCE of the middle candidate and
+       write errors on three records (the bus-error record of that
+       candidate, the record of a decoded one and the last record) in the
+       same job. The bus-error
+       records, the lost records, ``RING_WR`` and ``ERROR`` are as in the
+       error table, and the next job has neither error.
+   * - ``reset_mid_job``
+     - ``mix48``, ``target36``, ``48cand``
+     - Three resets, each during a job: 150 cycles after the doorbell, after
+       four records have been written, and with record write responses held.
+       Every reset releases with a ``JOB_SIZE`` staging write and a
+       ``STATUS`` read already presented. The read must return 0, the write
+       must count, since the next job is staged without ``JOB_SIZE``, and
+       the ring, interrupt and statistics registers must read their reset
+       values. Every job is placed at the same base with other LLRs, so
+       tables or CCEs kept through a reset give wrong records. The last job
+       runs to the end.
+   * - ``bound48``
+     - ``bound48``
+     - 48 noiseless DCIs sent to an RNTI that differs from a monitored one
+       in its last bit, so every pass runs to the last CRC bit and the
+       adaptive build reruns every candidate. The memory sits at the limits
+       of the job bound: first read data 63 cycles after the address, a
+       write response 63 cycles after the address and the last beat, every
+       ready and memory valid low half the time and never two cycles in a
+       row. The job must end within 1,000 + 8,000 n cycles. Prints
+       ``MEASURE bound48_cycles`` and the latencies seen at the ports (a
+       burst counted from the later of its request and the end of the burst
+       ahead), which must reach 63 and stay at or below 64.
+   * - ``mix48``
+     - ``mix48``
+     - 48 candidates over four windows at every level, with puncturing and
+       shortening at levels 1 and 2 and at their edges, puncturing at level
+       4 and repetition at levels 8 and 16, and nine DCIs for all four RNTIs
+       with noise. At least one record must be found.
+   * - ``rnti_equal``
+     - ``rnti_equal``
+     - All four RNTIs equal, pairs of equal RNTIs and two equal RNTIs, with
+       noiseless DCIs and a duplicate on overlapping candidates. Every DCI
+       must be found with the lowest index that holds its RNTI.
+   * - ``dup48``
+     - ``dup48``
+     - Three 48-candidate jobs of noiseless DCIs: one level-16 candidate
+       repeated 48 times (one found record, 47 duplicates of candidate 0),
+       one payload on 48 level-1 candidates of distinct CCEs (48 found, since
+       none overlap), and level-16 and level-8 candidates on one DCI in turn
+       with a candidate on its second half every sixth place (one found, 39
+       duplicates of candidate 0).
+   * - ``addr_carry``
+     - ``target36``, ``levels``
+     - The coreset of the first job crosses the 4 GB line inside CCE 19 and
+       that of the second the 512 GB line inside CCE 12, and the 40-record
+       ring starts six records below the 8 GB line, so the fetch and record
+       addresses carry out of the low address word and into bit 39.
+   * - ``ring_one``
+     - ``smoke``, ``ratematch``
+     - Every candidate as a job of its own on a one-record ring read one
+       record every 40 cycles, so every job waits for the record before it
+       and the indices count modulo 2.
+   * - ``invalid_mix``
+     - ``mix48``
+     - Every fifth candidate without a DCI is replaced by an invalid one,
+       taking each kind of the record rules in turn (so some sort into the
+       last window), and ``DECERR`` is returned on a beat inside CCE 40. The
+       config-error, bus-error and decoded records must retire in job order
+       as the model gives them, and ``ERROR`` is set.
+   * - ``channel_stalls``
+     - ``jobs2``, ``mix48``, ``48cand``, ``dup48``
+     - Eight jobs while the memory channels AR, R, AW, W and B, in turn,
+       hold their ready or valid low for 500 to 6,000 cycles at random
+       intervals (30 % low at random otherwise), so fetches, records and write
+       responses back up through the decoder, the reorder store and the queue.
+       Every channel must have been held at least once. The memory is outside
+       the conditions of the job bound, which is not checked.
+   * - ``soak_11`` to ``soak_13``
+     - ``soak_S`` from ``gen_vectors.py --random S --jobs 6``
+     - Six random jobs a test (163 to 216 candidates), each drawn on its own
+       seed, with random memory, host and reader timing as for the random
+       tests.
+
+Register header
+---------------
+
+``dv/vectors/test_regs_header.py`` runs with the other pytest checks. It
+reads the register map, the job staging table, the record tables and the
+status codes of *Houting-SCL interface*, compiles a program that includes
+``sw/ht_regs.h`` with the host C compiler and checks every macro against
+them: register offsets, the ``ID`` value, the staging window and word
+indices, the bits of ``STATUS`` and of the interrupt registers, the largest
+ring size, counts and line default, the fields written by the packing macros
+(each argument alone at all ones and at one) and the bits read by the record
+macros (each of the 32 bits alone). The header carries no reset value other
+than the ``ID`` value, so no other reset value is compared. A macro of the
+header that no check covers fails the test.
+
 Cover points
 ------------
 
@@ -413,10 +548,10 @@ that reach each one.
      - ``levels``, ``jobs2``, ``ring_two48``, random tests
    * - ``c_read_error``
      - an error response on a read beat
-     - ``bus_error``, ``cached_bus_error``
+     - ``bus_error``, ``cached_bus_error``, ``both_errors``
    * - ``c_write_error``
      - an error response on a record burst
-     - ``write_error``
+     - ``write_error``, ``both_errors``
    * - ``c_read_stall``
      - the block holds ``RREADY`` low with read data waiting
      - decode tests
@@ -428,26 +563,26 @@ that reach each one.
      - ``queue_config``
    * - ``c_write_page_end``
      - a record burst ending on a 4 KB boundary
-     - ``queue_config``
+     - ``queue_config``, ``ring_moves``, ``addr_carry``
    * - ``c_write_data_first``
      - write data ahead of its address
      - bus tests, ``jobs2``
    * - ``c_rec_not_found``, ``c_rec_found``, ``c_rec_duplicate``
      - a record of each decoding status written
-     - random tests, ``overlap``, ``ring_two48``
+     - random tests, ``overlap``, ``ring_two48``, ``dup48``, ``rnti_equal``
    * - ``c_rec_bus_error``, ``c_rec_config_error``
      - a bus-error and a config-error record written
      - ``bus_error``, ``cached_bus_error``, bus tests
    * - ``c_rec_rerun``
      - a record with the rerun flag
-     - ``node_mix``, ``node_ties``, ``line_words`` on the default build, where
-       the model expects reruns
+     - ``node_mix``, ``node_ties``, ``line_words``, ``bound48`` on the default
+       build, where the model expects reruns
    * - ``c_rec_abort``
      - a record with the abort flag
      - random tests, ``ring_two48``, ``target36``
    * - ``c_rec_rnti3``, ``c_rec_cand47``
      - a DCI found for RNTI index 3, the record of candidate 47
-     - random tests, ``ring_wrap``
+     - random tests, ``ring_wrap``, ``mix48``, ``bound48``
    * - ``c_axil_same_cycle``, ``c_axil_data_first``
      - AXI4-Lite address and data together, data first
      - every test
@@ -462,10 +597,10 @@ that reach each one.
      - ``irq``, decode tests
    * - ``c_reset_reads``, ``c_reset_writes``
      - reset with read bursts, with record writes in flight
-     - ``reset_traffic``
+     - ``reset_traffic``, ``reset_mid_job``
    * - ``c_first_cycle_access``
      - an AXI4-Lite address taken in the first cycle after reset
-     - ``reset_traffic``
+     - ``reset_traffic``, ``reset_mid_job``
    * - ``c_pass_list2``, ``c_pass_list8``
      - a pass handshake of ``ht_search`` (``o_pass_*``) at list size 2, at
        list size 8

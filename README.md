@@ -99,7 +99,7 @@ targets.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the build without cache and adaptive list (waivers with reasons in `rtl/ht.vlt`) |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
-| `make test` | the test command: pytest on the code construction, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
+| `make test` | the test command: pytest on the code construction and on `sw/ht_regs.h` against the register map, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
 | `make formal` | SymbiYosys checks of the bus ports, the record path and the retirement bound at reduced sizes (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the eqy proofs of the equivalent ones |
