@@ -461,7 +461,7 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - ``mix48``
      - 48 candidates over four windows at every level, with puncturing and
        shortening at levels 1 and 2 and at their edges, puncturing at level
-       4 and repetition at levels 8 and 16, and nine DCIs for all four RNTIs
+       4 and repetition at levels 8 and 16, and eight DCIs for all four RNTIs
        with noise. At least one record must be found.
    * - ``rnti_equal``
      - ``rnti_equal``
@@ -494,6 +494,14 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        last window), and ``DECERR`` is returned on a beat inside CCE 40. The
        config-error, bus-error and decoded records must retire in job order
        as the model gives them, and ``ERROR`` is set.
+   * - ``unaligned``
+     - ``unaligned``
+     - Candidates whose first CCE is not a multiple of their level, which
+       the record rules accept, many of them spanning two windows or ending
+       at CCE 255, beside aligned ones on the same CCEs. A noiseless job with
+       five DCIs, four of them off alignment (every one must be found, and a level-16
+       candidate that combines a level-8 DCI with zero LLRs is its duplicate)
+       and a job with noise.
    * - ``channel_stalls``
      - ``jobs2``, ``mix48``, ``48cand``, ``dup48``
      - Eight jobs while the memory channels AR, R, AW, W and B, in turn,

@@ -749,6 +749,36 @@ task automatic test_channel_stalls(output string why);
   end
 endtask
 
+// candidates off their alignment, some spanning two windows: records as the model, and every
+// noiseless DCI found
+task automatic test_unaligned(output string why);
+  job_c list[$];
+  job_c quiet[$];
+  int unaligned;
+  int wanted;
+  load_vector_list(list, why);
+  if (why != "") return;
+  unaligned = 0;
+  foreach (list[k]) begin
+    foreach (list[k].cand[i]) begin
+      if (int'(list[k].cand[i].first_cce) % int'(list[k].cand[i].level) != 0) unaligned++;
+    end
+    if (list[k].sigma == 0.0) quiet.push_back(list[k]);
+  end
+  wanted = monitored_tx(quiet);
+  if (unaligned < 10 || wanted == 0) begin
+    why = $sformatf("%s: %0d unaligned candidates and %0d noiseless DCIs", env.vec_path, unaligned,
+                    wanted);
+    return;
+  end
+  env.memory_for_bound();
+  env.run_jobs(list, 64, test_name);
+  $display("%s: %0d unaligned candidates", test_name, unaligned);
+  if (env.tx_checked != wanted)
+    tb_error($sformatf(
+             "%0d of %0d noiseless DCIs checked against their payload", env.tx_checked, wanted));
+endtask
+
 task automatic run_system_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -767,6 +797,7 @@ task automatic run_system_test(string name, output bit handled, output string wh
     "dup48": test_dup48(why);
     "invalid_mix": test_invalid_mix(why);
     "channel_stalls": test_channel_stalls(why);
+    "unaligned": test_unaligned(why);
     default: begin
       if (name.len() > 5 && name.substr(0, 4) == "soak_") env.test_random(why);
       else handled = 1'b0;
