@@ -436,13 +436,15 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        error table, and the next job has neither error.
    * - ``reset_mid_job``
      - ``mix48``, ``target36``, ``48cand``
-     - Three resets, each during a job: 150 cycles after the doorbell, after
-       four records have been written, and with record write responses held.
-       Every reset releases with a ``JOB_SIZE`` staging write and a
-       ``STATUS`` read already presented. The read must return 0, the write
-       must count, since the next job is staged without ``JOB_SIZE``, and
-       the ring, interrupt and statistics registers must read their reset
-       values. Every job is placed at the same base with other LLRs, so
+     - Three resets, each during a job with the next job staged in the tail
+       slot: with read bursts in flight, after four records have been
+       written, and with record write responses held. Every reset releases
+       with a ``JOB_SIZE`` staging write and a ``STATUS`` read already
+       presented. The read must return 0 and the ring, interrupt and
+       statistics registers must read their reset values. A doorbell with
+       only ``JOB_SIZE`` written since the reset must be refused, and once
+       the other words are written again the job must run with the
+       ``JOB_SIZE`` of the first cycle. Every job is placed at the same base with other LLRs, so
        tables or CCEs kept through a reset give wrong records. The last job
        runs to the end.
    * - ``bound48``
@@ -499,9 +501,9 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - Candidates whose first CCE is not a multiple of their level, which
        the record rules accept, many of them spanning two windows or ending
        at CCE 255, beside aligned ones on the same CCEs. A noiseless job with
-       five DCIs, four of them off alignment (every one must be found, and a level-16
-       candidate that combines a level-8 DCI with zero LLRs is its duplicate)
-       and a job with noise.
+       five DCIs, four of them off alignment, every one of which must be
+       found (a level-16 candidate that combines a level-8 DCI with zero
+       LLRs is its duplicate), and a job with noise.
    * - ``channel_stalls``
      - ``jobs2``, ``mix48``, ``48cand``, ``dup48``
      - Eight jobs while the memory channels AR, R, AW, W and B, in turn,

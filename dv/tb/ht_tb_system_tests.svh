@@ -1,7 +1,3 @@
-// system tests: several jobs, queue depths, ring changes, errors on both bus directions, resets in
-// mid-job and the memory at the limits of the job bound. Expectations come from the reference
-// model through env_c.
-
 // memory latencies seen at the ports. A burst waits for the one ahead of it on the same channel,
 // so its latency counts from the later of its own request and the end of the burst ahead.
 longint lat_ar_cycles[$];
@@ -27,7 +23,7 @@ initial begin
   lat_b_free = 0;
 end
 
-// first read beat after its address, write response after the address and the last data beat
+// memory latencies
 always @(posedge clk) begin
   if (!tbif.rst_n) begin
     lat_ar_cycles.delete();
@@ -97,8 +93,7 @@ function automatic longint list_records(job_c list[$]);
   return total;
 endfunction
 
-// jobs back to back on a short ring read slowly, so that most jobs wait for room with the queue
-// full and the indices wrap several times
+// jobs back to back on a short ring read slowly
 task automatic test_ring_full_jobs(output string why);
   job_c list[$];
   longint total;
@@ -195,8 +190,7 @@ task automatic test_queue_depths(output string why);
   end
 endtask
 
-// ring registers written between jobs, with records left unread, the next job already staged and
-// rings that start short of a 4 KB boundary
+// ring registers written between jobs
 task automatic test_ring_moves(output string why);
   job_c list[$];
   logic [AXI_ADDR_W-1:0] bases[$];
@@ -257,7 +251,7 @@ task automatic test_ring_moves(output string why);
            test_name, list.size(), bases.size(), env.found_seen, env.dup_seen, env.tx_checked);
 endtask
 
-// a read error on one CCE and write errors on three records of the same job, then a clean job
+// read and write errors in one job
 task automatic test_both_errors(output string why);
   job_c list[$];
   job_c job;
@@ -306,9 +300,7 @@ task automatic test_both_errors(output string why);
            test_name, cce, lost[0], lost[1], lost[2], env.mem.wr_err_bursts);
 endtask
 
-// reset in the middle of a job and release with a staging write and a STATUS read already
-// presented. Every job is placed at the same base with other LLRs, so a cache or table kept
-// through the reset gives records of the job before it.
+// reset released with a staging write and a STATUS read already presented
 task automatic reset_mid_job(output longint aw_cycle, output longint ar_cycle,
                              input logic [31:0] first_word, output logic [1:0] wresp,
                              output logic [1:0] rresp, output logic [31:0] status);
@@ -330,6 +322,8 @@ task automatic reset_mid_job(output longint aw_cycle, output longint ar_cycle,
   ar_cycle = env.host.last_ar_cycle - release_cycle;
 endtask
 
+// every job is placed at the same base with other LLRs, so that a cache or table kept through a
+// reset gives records of the job before it
 task automatic test_reset_mid_job(output string why);
   job_c list[$];
   logic [AXI_ADDR_W-1:0] base;
@@ -357,7 +351,9 @@ task automatic test_reset_mid_job(output string why);
     env.set_ring(RING_FAR, 64);
     env.set_irq_enable(2'b11);
 
-    // after a reset JOB_SIZE was written in the first cycle, so it is left out here
+    // the words staged before the reset no longer count, and JOB_SIZE, written in the first
+    // cycle, is left out here
+    if (k > 0) env.doorbell(null, SLVERR, "doorbell with only JOB_SIZE written since the reset");
     if (k == 0) begin
       env.stage_job(list[k]);
     end else begin
@@ -397,10 +393,15 @@ task automatic test_reset_mid_job(output string why);
       logic [31:0] status;
       int records;
 
-      // early in the fetch, with records landing, and with records landing and responses held
+      // the next job staged in the tail slot, then the reset with reads in flight, with records
+      // landing, or with records landing and responses held
+      list[k+1].base = base;
+      env.stage_job(list[k+1]);
       start = tbif.cycle;
       case (k % 3)
-        0: env.wait_cycles(150);
+        0: begin
+          while (env.mem.reads_open == 0 && tbif.cycle - start < 500_000) @(posedge clk);
+        end
         1: begin
           while (env.g_done < 4 && tbif.cycle - start < 500_000) @(posedge clk);
         end
@@ -414,7 +415,7 @@ task automatic test_reset_mid_job(output string why);
       while (reader_active) @(posedge clk);
       records = int'(env.g_done);
       $display(
-          "%s: reset %0d cycles after the doorbell of job %0d, %0d records written, %0d read bursts and %0d write responses open",
+          "%s: reset %0d cycles after job %0d and the staging of the next, %0d records written, %0d read bursts and %0d write responses open",
           test_name, tbif.cycle - start, k, records, env.mem.reads_open, env.mem.responses_waiting);
       if (env.jobs_done != 0)
         tb_error($sformatf("job %0d was done before its reset, the test resets nothing", k));
@@ -435,9 +436,7 @@ task automatic test_reset_mid_job(output string why);
            rounds - 1, env.found_seen, env.dup_seen, env.tx_checked);
 endtask
 
-// the worst job for the bound with the memory at the limits of its conditions: first read data 63
-// cycles after the address, write responses 63 cycles after the last beat, every ready and memory
-// valid low half the time and never two cycles in a row
+// longest job at the memory limits of the job bound
 task automatic test_bound48(output string why);
   job_c list[$];
   longint start;
@@ -472,7 +471,7 @@ task automatic test_bound48(output string why);
     tb_error("the memory never answered at the limit of the job bound");
 endtask
 
-// dci counts of a list, for the tests that must check every one
+// monitored DCIs on their candidates
 function automatic int monitored_tx(job_c list[$]);
   int n;
   n = 0;
@@ -495,7 +494,7 @@ function automatic int monitored_tx(job_c list[$]);
   return n;
 endfunction
 
-// every noiseless DCI found with the lowest RNTI index that holds its RNTI
+// repeated RNTIs
 task automatic test_rnti_equal(output string why);
   job_c list[$];
   int wanted;
@@ -516,7 +515,7 @@ task automatic test_rnti_equal(output string why);
   if (env.dup_seen == 0) tb_error("no duplicate record");
 endtask
 
-// 48 candidates at every level and rate-matching mode: records as the model, and DCIs found
+// every level and rate-matching mode
 task automatic test_mix48(output string why);
   job_c list[$];
   load_vector_list(list, why);
@@ -531,7 +530,7 @@ task automatic test_mix48(output string why);
   if (env.found_seen == 0) tb_error("no found record");
 endtask
 
-// run_jobs of env_c with the ring at another base
+// run_jobs with the ring elsewhere
 task automatic run_jobs_at(job_c list[$], logic [AXI_ADDR_W-1:0] ring_base, int ring, string what);
   longint total;
   total = list_records(list);
@@ -561,8 +560,7 @@ task automatic run_jobs_at(job_c list[$], logic [AXI_ADDR_W-1:0] ring_base, int 
       env.bound_checked);
 endtask
 
-// coresets that cross the 4 GB and the 512 GB lines and a ring that crosses the 8 GB line, so
-// every carry out of the low address word is used
+// coresets across the 4 GB and 512 GB lines, ring across the 8 GB line
 task automatic test_addr_carry(output string why);
   job_c list[$];
   logic [AXI_ADDR_W-1:0] bases[2];
@@ -589,7 +587,7 @@ task automatic test_addr_carry(output string why);
   run_jobs_at(list, 40'h01_FFFF_FFA0, 40, test_name);
 endtask
 
-// one-candidate jobs on a one-record ring, so every job waits for the record before it to be read
+// one-record ring
 task automatic test_ring_one(output string why);
   job_c list  [$];
   job_c single[$];
@@ -611,7 +609,7 @@ task automatic test_ring_one(output string why);
   env.run_jobs(single, 1, test_name);
 endtask
 
-// duplicates over the largest jobs: status counts by the record rules, records as the model
+// duplicates at 48 candidates
 task automatic test_dup48(output string why);
   job_c list[$];
   int want_found[3];
@@ -661,8 +659,7 @@ task automatic test_dup48(output string why);
   end
 endtask
 
-// invalid candidates of every kind spread over the windows of decoded ones, and a read error,
-// so config-error, bus-error and decoded records retire in job order
+// invalid candidates among decoded ones
 task automatic test_invalid_mix(output string why);
   job_c list[$];
   job_c job;
@@ -701,8 +698,7 @@ task automatic test_invalid_mix(output string why);
   if (!env.jobs[0].exp_error) tb_error("job 0 expects no ERROR");
 endtask
 
-// long stalls: one memory channel at a time, in turn, holds its ready or valid low for 500 to 6,000 cycles,
-// so fetches, records and responses back up through the queue and the reorder store
+// long stalls of each memory channel in turn
 task automatic test_channel_stalls(output string why);
   job_c list[$];
   bit stalling;
@@ -749,8 +745,7 @@ task automatic test_channel_stalls(output string why);
   end
 endtask
 
-// candidates off their alignment, some spanning two windows: records as the model, and every
-// noiseless DCI found
+// unaligned candidates
 task automatic test_unaligned(output string why);
   job_c list[$];
   job_c quiet[$];
