@@ -459,6 +459,14 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        ``MEASURE bound48_cycles`` and the latencies seen at the ports (a
        burst counted from the later of its request and the end of the burst
        ahead), which must reach 63 and stay at or below 64.
+   * - ``bound_small``
+     - ``bound48``
+     - The last level-16 candidates of ``bound48`` as four jobs of one, one,
+       two and three candidates, queued back to back with the memory as in
+       ``bound48``, so the constant term of the job bound is tested where it
+       counts most. Every job must end within 1,000 + 8,000 n cycles of the
+       later of its doorbell, its ring room and the end of the job before
+       it, and ``MEASURE bound_small`` prints each figure.
    * - ``mix48``
      - ``mix48``
      - 48 candidates over four windows at every level, with puncturing and

@@ -774,6 +774,55 @@ task automatic test_unaligned(output string why);
              "%0d of %0d noiseless DCIs checked against their payload", env.tx_checked, wanted));
 endtask
 
+// short jobs at the memory limits of the job bound, where its constant term counts most
+task automatic test_bound_small(output string why);
+  job_c list[$];
+  job_c short_jobs[$];
+  int sizes[$];
+  int next;
+  load_vector_list(list, why);
+  if (why != "") return;
+  if (list.size() != 1 || list[0].count() < 10) begin
+    why = $sformatf("%s: one job of at least 10 candidates is needed", env.vec_path);
+    return;
+  end
+
+  // the last candidates of the job, which are its longest, one, one, two and three at a time
+  sizes = '{1, 1, 2, 3};
+  next  = list[0].count() - 1;
+  foreach (sizes[j]) begin
+    job_c part;
+    part = new list[0];
+    part.cand.delete();
+    part.llr.delete();
+    for (int i = 0; i < sizes[j]; i++) begin
+      part.cand.push_back(list[0].cand[next]);
+      next--;
+    end
+    short_jobs.push_back(part);
+  end
+  env.memory_for_bound();
+  env.mem.latency   = 63;
+  env.mem.b_delay   = 63;
+  env.reader_period = 4;
+  env.reader_batch  = 16;
+  env.run_jobs(short_jobs, 64, test_name);
+  foreach (env.jobs[k]) begin
+    longint start;
+    start = env.jobs[k].doorbell_cycle;
+    if (env.jobs[k].room_cycle > start) start = env.jobs[k].room_cycle;
+    if (k > 0 && env.jobs[k-1].done_cycle > start) start = env.jobs[k-1].done_cycle;
+    $display("MEASURE bound_small job %0d of %0d candidates: %0d cycles, bound %0d", k,
+             env.jobs[k].count(), env.jobs[k].done_cycle - start,
+             1000 + 8000 * env.jobs[k].count());
+  end
+  if (env.bound_checked != short_jobs.size())
+    tb_error($sformatf("%0d of %0d jobs held to the bound", env.bound_checked, short_jobs.size()));
+  if (lat_read_max < 63 || lat_read_max > 64 || lat_write_max < 63 || lat_write_max > 64)
+    tb_error($sformatf(
+             "memory latencies %0d and %0d, the test needs 63 or 64", lat_read_max, lat_write_max));
+endtask
+
 task automatic run_system_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -785,6 +834,7 @@ task automatic run_system_test(string name, output bit handled, output string wh
     "both_errors": test_both_errors(why);
     "reset_mid_job": test_reset_mid_job(why);
     "bound48": test_bound48(why);
+    "bound_small": test_bound_small(why);
     "rnti_equal": test_rnti_equal(why);
     "mix48": test_mix48(why);
     "addr_carry": test_addr_carry(why);
