@@ -203,6 +203,15 @@ def test_header_matches_interface(doc, tmp_path):
     largest = int(re.search(r"1 to (\d+)", plain(size).replace(",", "")).group(1))
     assert largest <= mask(hi, lo) >> lo
     check("HT_RING_SIZE_MAX", "HT_RING_SIZE_MAX", largest, "largest ring size")
+    ring_lo = doc["regs"]["RING_BASE_LO"]["fields"]
+    check("HT_RING_BASE_LO_MASK", "HT_RING_BASE_LO_MASK", mask(*field(ring_lo, "ring base bits 31:4")),
+          "RING_BASE_LO base bits")
+    ring_hi = doc["regs"]["RING_BASE_HI"]["fields"]
+    check("HT_RING_BASE_HI_MASK", "HT_RING_BASE_HI_MASK", mask(*field(ring_hi, "ring base bits 39:32")),
+          "RING_BASE_HI base bits")
+    for reg, words in (("RING_WR", "write index"), ("RING_RD", "read index"), ("RING_RSV", "reserve index")):
+        check("HT_RING_IDX_MASK", "HT_RING_IDX_MASK", mask(*field(doc["regs"][reg]["fields"], words)),
+              f"{reg} index bits")
     record_bytes = int(re.search(r"one record of (\d+) bytes", doc["text"]).group(1))
     check("HT_RECORD_BYTES", "HT_RECORD_BYTES", record_bytes, "record size")
 
@@ -210,6 +219,12 @@ def test_header_matches_interface(doc, tmp_path):
     words = doc["words"]
     for name in ("JOB_LLR_LO", "JOB_LLR_HI", "JOB_SIZE", "JOB_RNTI01", "JOB_RNTI23"):
         check(f"HT_{name}", f"HT_{name}", words[name]["words"][0], f"index of {name}")
+    llr_lo = plain(words["JOB_LLR_LO"]["fields"])
+    align = re.search(r"bits (\d+):(\d+) must be zero", llr_lo)
+    check("HT_JOB_LLR_LO_ALIGN_MASK", "HT_JOB_LLR_LO_ALIGN_MASK", mask(int(align.group(1)), int(align.group(2))),
+          "LLR base bits that must be zero")
+    check("HT_JOB_LLR_HI_MASK", "HT_JOB_LLR_HI_MASK", mask(*field(words["JOB_LLR_HI"]["fields"], "LLR base bits 39:32")),
+          "JOB_LLR_HI base bits")
     line_first, line_last = words["JOB_LINE"]["words"]
     for s in (0, 1):
         for g in range(5):
