@@ -409,6 +409,83 @@ module ht_bus_wrm
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_done |-> o_job_error == (rec_err_job_r[!stats_rd_ptr_r[0]] || b_err_seen_r));
+
+  // progress bounds, checked while the memory keeps the conditions they assume: no address or
+  // beat left waiting two cycles running, and the response of the oldest burst within
+  // RESP_BOUND cycles once its address and last beat are taken
+  localparam int RESP_BOUND = 64;
+  localparam int GAP_BOUND = 2 * BURST_MAX + RESP_BOUND + 2;
+  localparam int REC_BOUND = GAP_BOUND * (BURSTS + REC_DEPTH);
+  localparam int SEQ_W = 8;
+  localparam int WAIT_W = $clog2(RESP_BOUND) + 1;
+  localparam int GAP_W = $clog2(GAP_BOUND) + 1;
+
+  logic [BURST_PTR_W-1:0] aw_taken_r;
+  logic resp_due;
+  logic [WAIT_W-1:0] resp_wait_r;
+  logic awready_low_r;
+  logic wready_low_r;
+  logic mem_kept_r;
+
+  assign resp_due = burst_head_r != aw_taken_r && burst_head_r != w_burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_taken_r <= '0;
+      resp_wait_r <= '0;
+      awready_low_r <= 1'b0;
+      wready_low_r <= 1'b0;
+      mem_kept_r <= 1'b1;
+    end else begin
+      if (o_axi_awvalid && i_axi_awready) aw_taken_r <= aw_taken_r + 1'b1;
+      resp_wait_r   <= (resp_due && !i_axi_bvalid) ? resp_wait_r + 1'b1 : '0;
+      awready_low_r <= o_axi_awvalid && !i_axi_awready;
+      wready_low_r  <= o_axi_wvalid && !i_axi_wready;
+      if ((awready_low_r && !i_axi_awready) || (wready_low_r && !i_axi_wready) ||
+          (resp_due && !i_axi_bvalid && resp_wait_r == WAIT_W'(RESP_BOUND - 1)))
+        mem_kept_r <= 1'b0;
+    end
+  end
+
+  // while records are held, a write response at most GAP_BOUND cycles after the previous one
+  logic held;
+  logic [GAP_W-1:0] gap_r;
+
+  assign held = unassigned != '0 || burst_count != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || b_fire || !held) gap_r <= '0;
+    else if (gap_r != '1) gap_r <= gap_r + 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
+
+  // every record answered at most REC_BOUND cycles after it was taken, the oldest record of a
+  // burst standing for the burst
+  logic [31:0] cycle_r;
+  logic [31:0] taken_at_r[1<<SEQ_W];
+  logic [SEQ_W-1:0] in_seq_r;
+  logic [SEQ_W-1:0] out_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r   <= '0;
+      in_seq_r  <= '0;
+      out_seq_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1'b1;
+      if (rec_fire) in_seq_r <= in_seq_r + 1'b1;
+      if (b_fire) out_seq_r <= out_seq_r + SEQ_W'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
+    end
+    if (rec_fire) taken_at_r[in_seq_r] <= cycle_r;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mem_kept_r && b_fire |-> cycle_r - taken_at_r[out_seq_r] <= 32'(REC_BOUND));
+
+  // a job is done in the cycle after the response of its last record
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]] |=> o_job_done);
 `endif
 
 endmodule
