@@ -1,3 +1,9 @@
+`ifdef FV_ASSUME_LEMMAS
+`define FV_LEMMA assume
+`else
+`define FV_LEMMA assert
+`endif
+
 module fv_wrm_bound
   import ht_pkg::*;
 #(
@@ -219,7 +225,7 @@ module fv_wrm_bound
   end
 
   always_comb begin
-    if (i_rst_n && held) assert (gap_r < T_W'(GAP_MAX));
+    if (i_rst_n && held) `FV_LEMMA(gap_r < T_W'(GAP_MAX));
     if (i_rst_n && b_fire) cover (gap_r >= T_W'(24));
   end
 
@@ -303,6 +309,7 @@ module fv_wrm_bound
         w_owed += T_W'(u_dut.burst_len_r[BURST_IDX_W'(wl_count_r)+BURST_IDX_W'(k)]);
     end
   end
+
   assign to_load = u_dut.rec_as_ptr_r - u_dut.rec_w_ptr_r;
 
   logic [BURST_IDX_W-1:0] slot;
@@ -342,52 +349,54 @@ module fv_wrm_bound
   end
 `endif
 
+  // lemmas, assumed by the record proof once the response proof holds
   always_comb begin
     slot = '0;
     if (i_rst_n) begin
-      assert (size_r != '0 && size_r <= RING_IDX_W'(RING_SIZE_MAX));
-      assert (u_dut.pos_r < size_r);
-      if (u_dut.fresh_r <= 2'd2) assert (u_dut.to_end_r == size_r - u_dut.pos_r);
+      `FV_LEMMA(size_r != '0 && size_r <= RING_IDX_W'(RING_SIZE_MAX));
+      `FV_LEMMA(u_dut.pos_r < size_r);
+      if (u_dut.fresh_r <= 2'd2) `FV_LEMMA(u_dut.to_end_r == size_r - u_dut.pos_r);
       if (u_dut.fresh_r <= 2'd1)
-        assert (u_dut.limit_r != '0 && RING_IDX_W'(u_dut.limit_r) <= u_dut.to_end_r);
-      assert (u_dut.limit_r <= BEATS_W'(BURST_MAX));
-      assert (bursts <= BURST_PTR_W'(BURSTS) && w_ptr_ahead <= bursts);
-      assert (w_burst_ahead <= bursts);
-      assert (u_dut.rec_count <= REC_PTR_W'(REC_DEPTH) && u_dut.unassigned <= u_dut.rec_count);
-      assert (BURST_PTR_W'(b_count_r) == u_dut.burst_head_r);
-      assert (BURST_PTR_W'(aw_count_r) + BURST_PTR_W'(u_dut.awvalid_r) == u_dut.burst_tail_r);
-      assert (BURST_PTR_W'(wl_count_r) + BURST_PTR_W'(u_dut.wvalid_r && u_dut.wlast_r) ==
+        `FV_LEMMA(u_dut.limit_r != '0 && RING_IDX_W'(u_dut.limit_r) <= u_dut.to_end_r);
+      `FV_LEMMA(u_dut.limit_r <= BEATS_W'(BURST_MAX));
+      `FV_LEMMA(bursts <= BURST_PTR_W'(BURSTS) && w_ptr_ahead <= bursts);
+      `FV_LEMMA(w_burst_ahead <= bursts);
+      `FV_LEMMA(u_dut.rec_count <= REC_PTR_W'(REC_DEPTH) && u_dut.unassigned <= u_dut.rec_count);
+      `FV_LEMMA(BURST_PTR_W'(b_count_r) == u_dut.burst_head_r);
+      `FV_LEMMA(BURST_PTR_W'(aw_count_r) + BURST_PTR_W'(u_dut.awvalid_r) == u_dut.burst_tail_r);
+      `FV_LEMMA(
+          BURST_PTR_W'(wl_count_r) + BURST_PTR_W'(u_dut.wvalid_r && u_dut.wlast_r) ==
               u_dut.burst_w_ptr_r);
-      if (u_dut.awvalid_r) assert (bursts != '0);
+      if (u_dut.awvalid_r) `FV_LEMMA(bursts != '0);
       if (!issued_r) begin
-        assert (bursts == '0 && b_count_r == '0 && aw_count_r == '0 && wl_count_r == '0);
-        assert (REC_PTR_W'(u_dut.unassigned) + REC_PTR_W'(u_dut.fresh_r) <= REC_PTR_W'(3));
+        `FV_LEMMA(bursts == '0 && b_count_r == '0 && aw_count_r == '0 && wl_count_r == '0);
+        `FV_LEMMA(REC_PTR_W'(u_dut.unassigned) + REC_PTR_W'(u_dut.fresh_r) <= REC_PTR_W'(3));
       end else begin
-        if (u_dut.fresh_r != '0) assert (bursts != '0);
-        if (u_dut.fresh_r >= 2'd2) assert (w_burst_ahead < bursts);
-        if (u_dut.fresh_r == 2'd3) assert (u_dut.awvalid_r);
+        if (u_dut.fresh_r != '0) `FV_LEMMA(bursts != '0);
+        if (u_dut.fresh_r >= 2'd2) `FV_LEMMA(w_burst_ahead < bursts);
+        if (u_dut.fresh_r == 2'd3) `FV_LEMMA(u_dut.awvalid_r);
       end
-      if (u_dut.wvalid_r && u_dut.wlast_r) assert (w_ptr_ahead != '0);
-      if (u_dut.wvalid_r && !u_dut.wlast_r) assert (w_ptr_ahead < bursts);
-      if (!b_due) assert (b_wait_r == '0);
-      assert (b_wait_r < WAIT_W'(RESP_MAX));
-      if (!held) assert (gap_r == '0);
+      if (u_dut.wvalid_r && u_dut.wlast_r) `FV_LEMMA(w_ptr_ahead != '0);
+      if (u_dut.wvalid_r && !u_dut.wlast_r) `FV_LEMMA(w_ptr_ahead < bursts);
+      if (!b_due) `FV_LEMMA(b_wait_r == '0);
+      `FV_LEMMA(b_wait_r < WAIT_W'(RESP_MAX));
+      if (!held) `FV_LEMMA(gap_r == '0);
       for (int j = 0; j < BURSTS; j++) begin
         slot = BURST_IDX_W'(j) - head;
         if (BURST_PTR_W'(slot) < bursts)
-          assert (u_dut.burst_len_r[j] != '0 && u_dut.burst_len_r[j] <= BEATS_W'(BURST_MAX));
+          `FV_LEMMA(u_dut.burst_len_r[j] != '0 && u_dut.burst_len_r[j] <= BEATS_W'(BURST_MAX));
       end
-      if (u_dut.wvalid_r && !u_dut.wlast_r) assert (u_dut.w_beat_r == w_beat_r + 1'b1);
-      if (u_dut.wvalid_r && u_dut.wlast_r) assert (u_dut.w_beat_r == '0);
-      if (!u_dut.wvalid_r) assert (u_dut.w_beat_r == w_beat_r);
+      if (u_dut.wvalid_r && !u_dut.wlast_r) `FV_LEMMA(u_dut.w_beat_r == w_beat_r + 1'b1);
+      if (u_dut.wvalid_r && u_dut.wlast_r) `FV_LEMMA(u_dut.w_beat_r == '0);
+      if (!u_dut.wvalid_r) `FV_LEMMA(u_dut.w_beat_r == w_beat_r);
       if (w_burst_ahead == bursts) begin
-        assert (!u_dut.wvalid_r && w_beat_r == '0 && to_load == '0);
+        `FV_LEMMA(!u_dut.wvalid_r && w_beat_r == '0 && to_load == '0);
       end else begin
-        assert (w_beat_r < w_len);
-        if (u_dut.wvalid_r) assert (u_dut.wlast_r == (w_beat_r + 1'b1 == w_len));
-        assert (T_W'(to_load) + T_W'(w_beat_r) + T_W'(u_dut.wvalid_r) == w_owed);
+        `FV_LEMMA(w_beat_r < w_len);
+        if (u_dut.wvalid_r) `FV_LEMMA(u_dut.wlast_r == (w_beat_r + 1'b1 == w_len));
+        `FV_LEMMA(T_W'(to_load) + T_W'(w_beat_r) + T_W'(u_dut.wvalid_r) == w_owed);
       end
-      if (held) assert (gap_r + rest < T_W'(GAP_MAX));
+      if (held) `FV_LEMMA(gap_r + rest < T_W'(GAP_MAX));
 
 `ifdef FV_RECORD
       assert (in_seq_r - as_seq_r == SEQ_W'(u_dut.unassigned));
@@ -406,4 +415,5 @@ module fv_wrm_bound
 `endif
     end
   end
+
 endmodule

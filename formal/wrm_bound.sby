@@ -17,7 +17,7 @@ smtbmc bitwuzla
 
 [script]
 gap: read_slang --top fv_wrm_bound ht_pkg.sv ht_bus_wrm.sv fv_wrm_bound.sv
-record: read_slang -D FV_RECORD --top fv_wrm_bound ht_pkg.sv ht_bus_wrm.sv fv_wrm_bound.sv
+record: read_slang -D FV_RECORD -D FV_ASSUME_LEMMAS --top fv_wrm_bound ht_pkg.sv ht_bus_wrm.sv fv_wrm_bound.sv
 reach: read_slang -D FV_RECORD --top fv_wrm_bound ht_pkg.sv ht_bus_wrm.sv fv_wrm_bound.sv
 prep -top fv_wrm_bound
 memory_map
