@@ -393,6 +393,54 @@ module ht_bus_rdm
 
   // nothing offered or taken in reset
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_rready);
+
+  // progress bound, checked while the memory and the cache keep the conditions it assumes: no
+  // address left waiting two cycles running, no chunk three, and the next beat of the oldest
+  // burst within RESP_BOUND cycles of the later of its address and the beat before it
+  localparam int RESP_BOUND = 64;
+  localparam int CHUNK_WAIT_MAX = 2;
+  localparam int GAP_BOUND = 2 * RESP_BOUND + 13;
+  localparam int WAIT_W = $clog2(RESP_BOUND) + 1;
+  localparam int GAP_W = $clog2(GAP_BOUND) + 1;
+
+  logic beat_owed;
+  logic [WAIT_W-1:0] beat_wait_r;
+  logic arready_low_r;
+  logic [1:0] chunk_low_r;
+  logic mem_kept_r;
+
+  assign beat_owed = reads_r != READS_W'(arvalid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_wait_r <= '0;
+      arready_low_r <= 1'b0;
+      chunk_low_r <= '0;
+      mem_kept_r <= 1'b1;
+    end else begin
+      beat_wait_r   <= (beat_owed && !i_axi_rvalid) ? beat_wait_r + 1'b1 : '0;
+      arready_low_r <= o_axi_arvalid && !i_axi_arready;
+      chunk_low_r   <= (o_chunk_valid && !i_chunk_ready) ? chunk_low_r + 1'b1 : '0;
+      if ((arready_low_r && !i_axi_arready) ||
+          (chunk_low_r == 2'(CHUNK_WAIT_MAX) && !i_chunk_ready) ||
+          (beat_owed && !i_axi_rvalid && beat_wait_r == WAIT_W'(RESP_BOUND - 1)))
+        mem_kept_r <= 1'b0;
+    end
+  end
+
+  // while requests are held, a chunk taken at most GAP_BOUND cycles after the previous one
+  logic held;
+  logic [GAP_W-1:0] gap_r;
+
+  assign held = reserved_r != '0 || out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (o_chunk_valid && i_chunk_ready) || !held) gap_r <= '0;
+    else if (gap_r != '1) gap_r <= gap_r + 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
 `endif
 
 endmodule
