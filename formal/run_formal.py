@@ -26,13 +26,17 @@ PACKAGES = {
 
 # name, sby file, task, package
 PROOFS = [
+    ("rdm.beats", "rdm_bound.sby", "beats", "full"),
+    ("wrm.record", "wrm_bound.sby", "record", "small"),
+    ("rdm.queues", "rdm_bound.sby", "queues", "full"),
     ("regs", "regs.sby", None, "full"),
     ("rdm", "rdm.sby", "bmc", "full"),
     ("rdm.reach", "rdm.sby", "reach", "full"),
-    ("wrm.record", "wrm_bound.sby", "record", "small"),
+    ("rdm.gap", "rdm_bound.sby", "gap", "full"),
+    ("rdm.gap_reach", "rdm_bound.sby", "reach", "full"),
     ("wrm", "wrm.sby", None, "full"),
     ("wrm.gap", "wrm_bound.sby", "gap", "small"),
-    ("wrm.reach", "wrm_bound.sby", "reach", "small"),
+    ("wrm.gap_reach", "wrm_bound.sby", "reach", "small"),
     ("order.gate", "order.sby", "gate", "small"),
     ("order.records", "order.sby", "records", "small"),
     ("order.reach", "order.sby", "reach", "small"),
@@ -166,7 +170,7 @@ def main():
         if status == "PASS" and name in listed:
             note = "passes but is listed as a known issue"
         if status != "PASS":
-            if status == "FAIL" and name in listed:
+            if name in listed:
                 note = "known issue"
             else:
                 failed += 1

@@ -1,0 +1,402 @@
+`ifdef FV_QUEUES_PROVED
+`define FV_QUEUE assume
+`else
+`define FV_QUEUE assert
+`endif
+`ifdef FV_BEATS_PROVED
+`define FV_BEAT assume
+`else
+`define FV_BEAT assert
+`endif
+
+module fv_rdm_bound
+  import ht_pkg::*;
+#(
+    parameter int RESP_MAX = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                     i_fetch_valid,
+    input logic [   AXI_ADDR_W-1:0] i_fetch_base,
+    input logic [        CCE_W-1:0] i_fetch_cce,
+    input logic [FETCH_COUNT_W-1:0] i_fetch_count,
+    input logic                     i_chunk_ready,
+
+    input logic                  i_axi_arready,
+    input logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input logic [           1:0] i_axi_rresp,
+    input logic                  i_axi_rlast,
+    input logic                  i_axi_rvalid
+);
+
+  localparam int READS_W = $clog2(READS_MAX) + 1;
+  localparam int BURST_IDX_W = $clog2(READS_MAX);
+
+  logic                   fetch_ready;
+  logic                   chunk_valid;
+  logic [    CHUNK_W-1:0] chunk_data;
+  logic [      CCE_W-1:0] chunk_cce;
+  logic [CHUNK_IDX_W-1:0] chunk_idx;
+  logic                   chunk_error;
+  logic [   AXI_ID_W-1:0] arid;
+  logic [ AXI_ADDR_W-1:0] araddr;
+  logic [  AXI_LEN_W-1:0] arlen;
+  logic [            2:0] arsize;
+  logic [            1:0] arburst;
+  logic [            3:0] arcache;
+  logic [            2:0] arprot;
+  logic                   arvalid;
+  logic                   rready;
+
+  ht_bus_rdm u_dut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fetch_valid(i_fetch_valid),
+      .o_fetch_ready(fetch_ready),
+      .i_fetch_base (i_fetch_base),
+      .i_fetch_cce  (i_fetch_cce),
+      .i_fetch_count(i_fetch_count),
+      .o_chunk_valid(chunk_valid),
+      .i_chunk_ready(i_chunk_ready),
+      .o_chunk_data (chunk_data),
+      .o_chunk_cce  (chunk_cce),
+      .o_chunk_idx  (chunk_idx),
+      .o_chunk_error(chunk_error),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (arsize),
+      .o_axi_arburst(arburst),
+      .o_axi_arcache(arcache),
+      .o_axi_arprot (arprot),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (rready)
+  );
+
+  // first cycle in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+  end
+
+  // fetch requests as the search unit issues them
+  always_comb begin
+    if (i_fetch_valid)
+      assume (i_fetch_count != '0 && i_fetch_count <= FETCH_COUNT_W'(FETCH_CCES_MAX));
+  end
+
+  // memory: bursts answered in order, each with its own length, reset with the block
+  logic ar_fire;
+  logic r_fire;
+  logic [READS_W-1:0] reads_r;
+  logic [BURST_IDX_W:0] len_wr_r;
+  logic [BURST_IDX_W:0] len_rd_r;
+  logic [READS_MAX-1:0][AXI_LEN_W-1:0] len_r;
+  logic [AXI_LEN_W-1:0] beat_r;
+
+  assign ar_fire = arvalid && i_axi_arready;
+  assign r_fire  = i_axi_rvalid && rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_r  <= '0;
+      len_wr_r <= '0;
+      len_rd_r <= '0;
+      beat_r   <= '0;
+    end else begin
+      reads_r <= reads_r + READS_W'(ar_fire) - READS_W'(r_fire && i_axi_rlast);
+      if (ar_fire) len_wr_r <= len_wr_r + 1'b1;
+      if (r_fire) begin
+        beat_r <= i_axi_rlast ? '0 : beat_r + 1'b1;
+        if (i_axi_rlast) len_rd_r <= len_rd_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) len_r[len_wr_r[BURST_IDX_W-1:0]] <= arlen;
+  end
+
+  always_comb begin
+    if (i_rst_n && i_axi_rvalid) begin
+      assume (reads_r != '0);
+      assume (i_axi_rlast == (beat_r == len_r[len_rd_r[BURST_IDX_W-1:0]]));
+    end
+  end
+
+  // the memory holds its beat until taken
+  logic r_hold_r;
+
+  always_ff @(posedge i_clk) r_hold_r <= i_rst_n && i_axi_rvalid && !rready;
+
+  always_comb begin
+    if (i_rst_n && r_hold_r) assume (i_axi_rvalid);
+  end
+
+  // memory and cache: no address left waiting two cycles running, no chunk three, and the next
+  // beat of the oldest burst within RESP_MAX cycles of the later of its address and the beat
+  // before it
+  localparam int WAIT_W = $clog2(RESP_MAX) + 1;
+  localparam int CHUNK_WAIT_MAX = 2;
+
+  logic arready_low_r;
+  logic [1:0] chunk_low_r;
+  logic [WAIT_W-1:0] r_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arready_low_r <= 1'b0;
+      chunk_low_r <= '0;
+      r_wait_r <= '0;
+    end else begin
+      arready_low_r <= arvalid && !i_axi_arready;
+      chunk_low_r <= (chunk_valid && !i_chunk_ready) ? chunk_low_r + 1'b1 : '0;
+      r_wait_r <= (reads_r != '0 && !i_axi_rvalid) ? r_wait_r + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (arready_low_r) assume (i_axi_arready);
+      if (chunk_low_r == 2'(CHUNK_WAIT_MAX)) assume (i_chunk_ready);
+      if (reads_r != '0 && r_wait_r == WAIT_W'(RESP_MAX - 1)) assume (i_axi_rvalid);
+    end
+  end
+
+  // while requests are held, the next chunk taken within GAP_MAX cycles of the previous one, or of
+  // the request that ended an idle master
+  localparam int T_W = 12;
+  localparam int WIN_POS_W = 6;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int CHUNK_BYTES = CHUNK_W / 8;
+  localparam int LAST_BYTES = LAST_CHUNK_LLRS * LLR_IN_W / 8;
+  localparam int CCE_BYTES = CCE_LLRS * LLR_IN_W / 8;
+  localparam int WIN_BYTES = 2 * BEAT_BYTES;
+  localparam int DESCS = 8;
+  localparam int DESC_IDX_W = $clog2(DESCS);
+  localparam int DESC_PTR_W = DESC_IDX_W + 1;
+  localparam int GAP_MAX = 2 * RESP_MAX + 13;
+
+  logic chunk_fire;
+  logic held;
+  logic [T_W-1:0] gap_r;
+
+  assign chunk_fire = chunk_valid && i_chunk_ready;
+  assign held = u_dut.reserved_r != '0 || chunk_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || chunk_fire || !held) gap_r <= '0;
+    else gap_r <= gap_r + 1'b1;
+  end
+
+  always_comb begin
+`ifdef FV_GAP
+    if (i_rst_n && held) assert (gap_r < T_W'(GAP_MAX));
+`endif
+    if (i_rst_n && chunk_fire) cover (gap_r >= T_W'(24));
+  end
+
+  // beats the memory owes: the rest of the bursts whose address was taken, then the address
+  // still offered
+  logic [T_W-1:0] owed;
+  logic [T_W-1:0] offered;
+  logic [BURST_IDX_W-1:0] read_slot;
+
+  always_comb begin
+    owed = '0;
+    read_slot = '0;
+    for (int k = 0; k < READS_MAX; k++) begin
+      read_slot = len_rd_r[BURST_IDX_W-1:0] + BURST_IDX_W'(k);
+      if (READS_W'(k) < reads_r) owed += T_W'(len_r[read_slot]) + 1'b1;
+    end
+    owed -= T_W'(beat_r);
+  end
+
+  assign offered = u_dut.arvalid_r ? T_W'(u_dut.arlen_r) + 1'b1 : '0;
+
+  // most cycles until the next chunk is taken: the address of the next burst, the first one or
+  // two beats the realigner waits for, the chunk and the cache
+  logic [T_W-1:0] pipe_wait;
+  logic [T_W-1:0] ar_wait;
+  logic [T_W-1:0] first_beat;
+  logic [T_W-1:0] second_from;
+  logic [T_W-1:0] take_from;
+  logic [T_W-1:0] first_take;
+  logic [T_W-1:0] second_beat;
+  logic [T_W-1:0] to_fit;
+  logic [T_W-1:0] to_emit;
+  logic [T_W-1:0] rest;
+  logic desc_ready;
+  logic two_beats;
+
+  assign desc_ready = u_dut.desc_rl_ptr_r != u_dut.desc_wr_ptr_r;
+  assign pipe_wait = u_dut.p4_valid_r ? T_W'(1) : u_dut.p3_valid_r ? T_W'(2) :
+      u_dut.p2_valid_r ? T_W'(3) : T_W'(4);
+
+  always_comb begin
+    if (u_dut.ar_active_r) begin
+      if (!u_dut.page_ok_r) ar_wait = T_W'(1);
+      else if (u_dut.arvalid_r) ar_wait = arready_low_r ? T_W'(0) : T_W'(1);
+      else ar_wait = '0;
+    end else if (u_dut.desc_ar_ptr_r != u_dut.desc_wr_ptr_r) begin
+      ar_wait = T_W'(2);
+    end else begin
+      ar_wait = pipe_wait + T_W'(2);
+    end
+
+    if (owed != '0) first_beat = i_axi_rvalid ? '0 : T_W'(RESP_MAX - 1) - T_W'(r_wait_r);
+    else if (offered != '0) first_beat = T_W'(!arready_low_r) + T_W'(RESP_MAX);
+    else first_beat = ar_wait + T_W'(RESP_MAX + 2);
+
+    if (owed >= T_W'(2)) second_from = '0;
+    else if (owed + offered >= T_W'(2)) second_from = T_W'(!arready_low_r);
+    else if (owed != '0 || offered != '0) second_from = ar_wait + T_W'(2);
+    else second_from = ar_wait + T_W'(4);
+    to_fit = (u_dut.rl_active_r || desc_ready) ? '0 : pipe_wait;
+    take_from = u_dut.rl_active_r ? '0 : to_fit + 1'b1;
+    first_take = (first_beat > take_from) ? first_beat : take_from;
+    second_beat = ((first_take > second_from) ? first_take : second_from) + T_W'(RESP_MAX);
+
+    two_beats = 1'b0;
+    if (u_dut.rl_active_r) begin
+      two_beats = u_dut.rl_pos_r > (u_dut.last_chunk ?
+          WIN_POS_W'(WIN_BYTES - LAST_BYTES + BEAT_BYTES) :
+          WIN_POS_W'(WIN_BYTES - CHUNK_BYTES + BEAT_BYTES));
+      if (u_dut.chunk_fits) to_emit = '0;
+      else to_emit = (two_beats ? second_beat : first_take) + 1'b1;
+    end else begin
+      to_emit = second_beat + 1'b1;
+    end
+
+    if (u_dut.out_valid_r) rest = T_W'(CHUNK_WAIT_MAX) - T_W'(chunk_low_r);
+    else rest = to_emit + T_W'(CHUNK_WAIT_MAX + 1);
+  end
+
+  // lemmas of the queues, then of the realigner's request against the beats owed and the
+  // address stage, each proved before it is assumed
+  logic [DESC_IDX_W-1:0] rl_slot;
+  logic [DESC_PTR_W-1:0] ar_ahead;
+  logic [DESC_PTR_W-1:0] wr_ahead;
+  logic [T_W-1:0] rl_need;
+  logic [T_W-1:0] rl_avail;
+  logic [T_W-1:0] rl_left;
+  logic [T_W-1:0] req_beats;
+  logic [DESC_IDX_W-1:0] desc_slot;
+  logic [DESC_PTR_W-1:0] in_pipe;
+  logic [T_W-1:0] loaded;
+  logic [DESC_IDX_W-1:0] later_slot;
+
+  // beats of the requests after the realigner's that the address stage has taken
+  always_comb begin
+    loaded = '0;
+    later_slot = '0;
+    for (int j = 0; j < DESCS; j++) begin
+      later_slot = DESC_IDX_W'(j) - rl_slot;
+      if (later_slot != '0 && DESC_PTR_W'(later_slot) < ar_ahead)
+        loaded += T_W'(u_dut.desc_beats_r[j]);
+    end
+  end
+
+  assign rl_slot = u_dut.desc_rl_ptr_r[DESC_IDX_W-1:0];
+  assign ar_ahead = u_dut.desc_ar_ptr_r - u_dut.desc_rl_ptr_r;
+  assign wr_ahead = u_dut.desc_wr_ptr_r - u_dut.desc_rl_ptr_r;
+  assign rl_left = u_dut.rl_active_r ? T_W'(u_dut.rl_beats_r) : T_W'(u_dut.desc_beats_r[rl_slot]);
+  assign rl_need = T_W'(CCE_BYTES) * T_W'(u_dut.rl_cces_left_r) -
+      T_W'(CHUNK_BYTES) * T_W'(u_dut.rl_chunk_r);
+  assign rl_avail = T_W'(WIN_BYTES) - T_W'(u_dut.rl_pos_r) +
+      T_W'(BEAT_BYTES) * T_W'(u_dut.rl_beats_r);
+  assign in_pipe = DESC_PTR_W'(u_dut.p1_valid_r) + DESC_PTR_W'(u_dut.p2_valid_r) +
+      DESC_PTR_W'(u_dut.p3_valid_r) + DESC_PTR_W'(u_dut.p4_valid_r);
+
+  always_comb begin
+    desc_slot = '0;
+    req_beats = '0;
+    if (i_rst_n) begin
+      `FV_QUEUE(
+          reads_r <= READS_W'(READS_MAX) && BURST_IDX_W'(len_wr_r - len_rd_r) ==
+              BURST_IDX_W'(reads_r) && (len_wr_r - len_rd_r) == (BURST_IDX_W + 1)'(reads_r));
+      `FV_QUEUE(u_dut.reads_r == reads_r + READS_W'(u_dut.arvalid_r));
+      `FV_QUEUE(u_dut.reads_r <= READS_W'(READS_MAX));
+      if (reads_r == '0) `FV_QUEUE(r_wait_r == '0 && beat_r == '0);
+      else `FV_QUEUE(beat_r <= len_r[len_rd_r[BURST_IDX_W-1:0]]);
+      `FV_QUEUE(r_wait_r < WAIT_W'(RESP_MAX));
+      `FV_QUEUE(chunk_low_r <= 2'(CHUNK_WAIT_MAX));
+      if (chunk_low_r != '0) `FV_QUEUE(u_dut.out_valid_r);
+      if (!held) `FV_QUEUE(gap_r == '0);
+
+      `FV_QUEUE(wr_ahead <= DESC_PTR_W'(DESCS));
+      if (!desc_ready) `FV_QUEUE(!u_dut.rl_active_r);
+      if (u_dut.p1_valid_r)
+        `FV_QUEUE(
+            u_dut.p1_count_r != '0 && u_dut.p1_count_r <= FETCH_COUNT_W'(FETCH_CCES_MAX) &&
+                                    T_W'(u_dut.p1_count80_r) == T_W'(CCE_BYTES - 1) * T_W'(u_dut.p1_count_r));
+      if (u_dut.p2_valid_r)
+        `FV_QUEUE(
+            u_dut.p2_count_r != '0 && u_dut.p2_count_r <= FETCH_COUNT_W'(FETCH_CCES_MAX) &&
+                                    T_W'(u_dut.p2_len_r) == T_W'(CCE_BYTES) * T_W'(u_dut.p2_count_r));
+      if (u_dut.p3_valid_r)
+        `FV_QUEUE(
+            u_dut.p3_count_r != '0 && u_dut.p3_count_r <= FETCH_COUNT_W'(FETCH_CCES_MAX) &&
+                T_W'(u_dut.p3_len_m1_r) + 1'b1 == T_W'(CCE_BYTES) * T_W'(u_dut.p3_count_r));
+      if (u_dut.p4_valid_r)
+        `FV_QUEUE(
+            u_dut.p4_count_r != '0 && u_dut.p4_count_r <= FETCH_COUNT_W'(FETCH_CCES_MAX) &&
+                T_W'(u_dut.p4_span_r) + 1'b1 == T_W'(u_dut.p4_low_r[3:0]) +
+                T_W'(CCE_BYTES) * T_W'(u_dut.p4_count_r));
+      `FV_QUEUE(u_dut.reserved_r == in_pipe + wr_ahead && u_dut.reserved_r <= DESC_PTR_W'(DESCS));
+      for (int j = 0; j < DESCS; j++) begin
+        desc_slot = DESC_IDX_W'(j) - rl_slot;
+        req_beats = T_W'(u_dut.desc_offset_r[j]) +
+            T_W'(CCE_BYTES) * T_W'(u_dut.desc_count_r[j]) + T_W'(BEAT_BYTES - 1);
+        if (DESC_PTR_W'(desc_slot) < wr_ahead) begin
+          `FV_QUEUE(
+              u_dut.desc_count_r[j] != '0 &&
+                    u_dut.desc_count_r[j] <= FETCH_COUNT_W'(FETCH_CCES_MAX));
+          `FV_QUEUE(T_W'(u_dut.desc_beats_r[j]) == (req_beats >> $clog2(BEAT_BYTES)));
+        end
+      end
+    end
+  end
+
+`ifndef FV_QUEUES_ONLY
+  always_comb begin
+    if (i_rst_n) begin
+      `FV_BEAT(ar_ahead <= wr_ahead);
+      if (u_dut.rl_active_r) `FV_BEAT(ar_ahead != '0);
+      if (u_dut.ar_active_r) `FV_BEAT(ar_ahead != '0 && u_dut.rem_r != '0);
+      if (u_dut.arvalid_r) `FV_BEAT(u_dut.arlen_r < AXI_LEN_W'(BURST_MAX));
+      for (int k = 0; k < READS_MAX; k++) begin
+        if (READS_W'(k) < reads_r)
+          `FV_BEAT(len_r[len_rd_r[BURST_IDX_W-1:0]+BURST_IDX_W'(k)] < AXI_LEN_W'(BURST_MAX));
+      end
+      if (!desc_ready)
+        `FV_BEAT(!u_dut.rl_active_r && owed == '0 && offered == '0 && !u_dut.ar_active_r);
+      if (desc_ready && ar_ahead == '0) `FV_BEAT(owed == '0 && offered == '0 && !u_dut.ar_active_r);
+      if (desc_ready && ar_ahead != '0)
+        `FV_BEAT(owed + offered + (u_dut.ar_active_r ? T_W'(u_dut.rem_r) : '0) == rl_left + loaded);
+
+      if (u_dut.rl_active_r) begin
+        `FV_BEAT(
+            u_dut.rl_cces_left_r != '0 && u_dut.rl_cces_left_r <= FETCH_COUNT_W'(FETCH_CCES_MAX));
+        `FV_BEAT(
+            u_dut.rl_chunk_r < 3'(CCE_CHUNKS) && u_dut.rl_pos_r < WIN_POS_W'(WIN_BYTES + BEAT_BYTES));
+        `FV_BEAT(rl_avail >= rl_need && rl_avail < rl_need + T_W'(BEAT_BYTES));
+      end
+
+`ifdef FV_GAP
+      if (held) assert (gap_r + rest < T_W'(GAP_MAX));
+`endif
+    end
+  end
+`endif
+
+endmodule
