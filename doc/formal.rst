@@ -1,14 +1,15 @@
 Houting-SCL formal checks
 =========================
 
-``make formal`` runs SymbiYosys on the bus ports and on the record path, and
-checks the netlists of the bus masters and the register slave for combinational
-paths. Each proof has its own harness in ``formal/``, which drives the inputs
-of the units under proof, states the environment as assumptions and checks the
-properties as immediate assertions with registered copies of the previous
-cycle. Every property also exists as a concurrent assertion at the end of the
-RTL module it concerns, or in the testbench protocol checker, so that it runs
-in Verilator in the normal tests. The one exception, the read error flag, is
+``make formal`` runs SymbiYosys on the bus ports, on the record path and on the
+progress of the bus masters, and checks the netlists of the bus masters and the
+register slave for combinational paths. Each proof has its own harness in
+``formal/``, which drives the inputs of the units under proof, states the
+environment as assumptions and checks the properties as immediate assertions
+with registered copies of the previous cycle. Every property also exists as a
+concurrent assertion at the end of the RTL module it concerns, or in the
+testbench protocol checker, so that it runs in Verilator in the normal tests.
+The exceptions, the read error flag and the lemmas of the progress proofs, are
 noted below.
 
 ``formal/run_formal.py`` writes the package copies, runs the checks two at a
@@ -88,11 +89,53 @@ Checks
      - bmc
      - 14
      - pass
+   * - ``rdm.queues``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``rdm.beats``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 2
+     - undecided, known issue
+   * - ``rdm.gap``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 2
+     - pass, given ``rdm.beats``
+   * - ``rdm.gap_reach``
+     - ``ht_bus_rdm``
+     - full
+     - cover
+     - 28
+     - pass
+   * - ``wrm.gap``
+     - ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``wrm.record``
+     - ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``wrm.gap_reach``
+     - ``ht_bus_wrm``
+     - small
+     - cover
+     - 32
+     - pass
    * - ``order.records``
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
      - bmc
-     - 14
+     - 16
      - pass
    * - ``order.reach``
      - ``ht_search_ret``, ``ht_bus_wrm``
@@ -120,12 +163,15 @@ Checks
      - pass
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. Only ``regs`` and ``retire`` are proved for every trace.
-The read and write masters were also run in prove mode, with k-induction
-(yices) and with ``abc pdr``, with and without invariants that tie the harness
-counters to the burst and descriptor state, and no run finished in runs of up
-to 400 seconds. The whole target took two minutes and twenty seconds with two
-jobs, on a machine shared with other builds.
+violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap`` and
+``wrm.record`` are proved for every trace, and ``rdm.gap`` is proved for every
+trace given the lemmas of ``rdm.beats``, which did not close (see below). The burst, order and
+error properties of the read and write masters remain bounded. They were also
+run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
+without invariants that tie the harness counters to the burst and descriptor
+state, and no run finished in runs of up to 400 seconds. The whole target took
+six minutes and twenty seconds with two jobs, on a machine shared with other
+builds, of which ``rdm.beats`` takes its full 240 seconds.
 
 Structure
 ---------
@@ -236,23 +282,138 @@ the model changes no behaviour.
 Job bound
 ---------
 
-The job bound of *Houting-SCL interface* is proved only for the share of
-retirement. ``retire`` runs ``ht_search_ret`` alone with the job tables and
-result gate of ``order`` and with no job table refilled while retirement is
-still on it. It proves that once retirement reads a record whose result is in
-the store, the record reaches the output stage within 5 ``CAND_MAX`` cycles (40
-at the small size). ``retire.reach`` shows a record that spends 12 cycles
-there, so the duplicate compare is exercised. The figure covers the delay of
-the store read by result writes, which have the port first, and a full compare
-with every earlier found record of the job. Induction holds with invariants
-that bound the cycles spent plus the most the record can still take by the
-results still to come and the compare candidates left. The same proof at full
-size (``CAND_MAX`` = 48) did not finish in the time tried and is not part of
-the target.
+The job bound of *Houting-SCL interface* is proved for the shares of
+retirement and the write master and, given lemmas that did not close, of the
+read master, each under conditions on its neighbours. The share of decoding is
+left to simulation.
 
-The rest of the bound is not proved. Fetch, decoding and the write master need
-traces longer than the bounded checks reach, and the write-master induction
-did not finish. It is left to simulation, where the testbench watchdog ends
-every test that runs past its limit and the 36-candidate job is timed against
-its cycle target. The bound of ``retire`` also runs as an assertion in
-``ht_search_ret``, so every simulated record is held to it.
+``retire`` runs ``ht_search_ret`` alone with the job tables and result gate of
+``order`` and with no job table refilled while retirement is still on it. It
+proves that once retirement reads a record whose result is in the store, the
+record reaches the output stage within 5 ``CAND_MAX`` cycles (40 at the small
+size). ``retire.reach`` shows a record that spends 12 cycles there, so the
+duplicate compare is exercised. The figure covers the delay of the store read
+by result writes, which have the port first, and a full compare with every
+earlier found record of the job. Induction holds with invariants that bound the
+cycles spent plus the most the record can still take by the results still to
+come and the compare candidates left. The same proof at full size
+(``CAND_MAX`` = 48) did not finish in the time tried and is not part of the
+target.
+
+The bus-master proofs (``fv_rdm_bound.sv`` and ``fv_wrm_bound.sv``) assume the
+following of the memory and of the cache. Each condition follows from the
+memory conditions of the job bound, except the one on later read beats, which
+the job bound leaves open, and the one on chunks. ``ht_ccecache`` keeps that one
+by its alternation of fill and read on its RAM port, which is not proved. In
+the build without the cache the chunks go straight to rate recovery, which can
+hold them back for a whole decode, so the read-master bound says nothing there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Condition
+   * - ``AWREADY``, ``WREADY``, ``ARREADY``
+     - no address or write beat is left waiting two cycles running
+   * - ``BVALID``
+     - the response of a burst comes within 64 cycles of the later of its
+       address handshake, its last beat and the response before it
+   * - ``RVALID``
+     - the next beat of the oldest burst comes within 64 cycles of the later of
+       its address handshake and the beat before it
+   * - ``i_chunk_ready`` of ``ht_bus_rdm``
+     - no chunk is left waiting three cycles running
+
+Under these conditions the following bounds are proved. A master holds a
+record from its handshake until its write response, and a fetch request from
+its handshake until its last chunk is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Check
+     - Bound
+   * - while ``ht_bus_wrm`` holds records, a write response comes at most 98
+       cycles after the previous one, or after the record that ended an idle
+       master
+     - ``wrm.gap``
+     - 2 ``BURST_MAX`` + 64 + 2
+   * - every record has its write response at most 1,960 cycles after it was
+       taken, so it is counted in ``RING_WR`` from the next cycle
+     - ``wrm.record``
+     - 98 (4 + 16)
+   * - a job is done in the cycle after the response of its last record, so at
+       most 1,961 cycles after that record was taken
+     - ``wrm.record``
+     - 1,960 + 1
+   * - while ``ht_bus_rdm`` holds requests, a chunk is taken at most 141 cycles
+       after the previous one, or after the request that ended an idle master
+     - ``rdm.gap``
+     - 2 x 64 + 13
+
+The 98 cycles are those of a response slot freed with 16 records waiting. The
+burst is issued in the next cycle and its first beat loaded in the one after,
+its 16 beats take at most 32 cycles with ``WREADY`` low every other cycle, and
+the response takes 64. The record bound counts the
+responses that can come before a record's own: the four bursts in flight and
+one burst for each of the 15 records that can wait ahead of it in the record
+FIFO, because a ring of one record makes every burst one beat long. The 141
+cycles of the read master are those of a request that reaches an idle master
+and whose first CCE starts late in its beat. Its descriptor takes 5 cycles,
+the burst 2 more and the address handshake 2, its first chunk needs two beats
+of 64 cycles each, and the chunk takes 4 cycles to be emitted and taken.
+
+The read master is proved chunk by chunk only. A request of ``c`` CCEs yields
+``7 c`` chunks and requests are served in order, so a request that finds no
+other request held ends at most 141 (7 ``c`` + 1) cycles after its handshake,
+the extra chunk being one that an earlier request may still hold in the output
+register. With seven requests of 16 CCEs ahead of it, the most the descriptor
+queue holds, it ends at most 141 (7 ``c`` + 785) cycles after its handshake.
+These sums follow from ``rdm.gap`` and the chunk count by hand and are not
+proved as properties.
+
+Each of the three proofs holds by induction of length 2. Invariants tie the
+harness counters to the pointers of the master and bound the cycles spent plus
+the most the next response or chunk can still take, computed from the state of
+the master and of the memory. The invariants are proved first and then assumed.
+For the write master ``wrm.gap`` proves them together with its response bound,
+and ``wrm.record`` assumes them. A single induction over all of them took more
+than six minutes. For the read master ``rdm.queues`` proves those of the
+descriptor queue, the fetch pipeline and the memory counters, ``rdm.beats``
+those that tie the realigner's request to the beats owed and to the address
+stage, assuming the first, and ``rdm.gap`` assumes both.
+
+``rdm.beats`` does not finish. It ran out of its 240 seconds in ``make
+formal`` and did not finish in 8 minutes alone, with bitwuzla at induction
+lengths 1 and 2, on the shared machine. It is listed in
+``dv/tests/known_issues.txt``, so ``make formal`` reports it and still passes.
+An earlier form of the same lemmas, proved in one run together with those of
+``rdm.queues``, passed in 253 seconds. The chunk bound of ``rdm.gap`` therefore
+rests on lemmas that the target does not prove again. A single induction over
+all invariants and the chunk bound did not finish in 12 minutes.
+
+``rdm.gap`` fails its induction when the bound is lowered to 138 cycles, and
+``wrm.gap_reach`` and ``rdm.gap_reach`` show responses and chunks that come 24
+cycles or more after the previous one. The invariants are lemmas of the
+harnesses and have no assertion of their own in the RTL.
+
+The bounds of ``wrm.gap``, ``wrm.record`` and ``rdm.gap`` and the job done
+after the last response also run as assertions at the end of ``ht_bus_wrm`` and
+``ht_bus_rdm``. The bounds are checked only while the memory and the cache have
+kept the conditions above since reset. The testbench memory keeps the memory
+conditions in the tests that set it up for the job bound (latency 40, ready
+low at most one cycle running, write response after 2 cycles), and in other
+tests the bounds check nothing. Whether the cache kept its condition in a given
+test was not measured.
+
+The share of decoding is not proved. The decode of a pass is bounded in
+principle by its leaf count and the cost of each tree step, but the answers of
+the sorter and the CRC unit, the table build of ``ht_frozen`` and the rerun at
+list size 8 all enter the count, and the package sizes do not shrink the code
+length or the list, so even the smallest harness would hold the whole decoder.
+No such proof was attempted. In simulation the testbench watchdog ends every
+test that runs past its limit, every job of the tests that set up the memory
+for the job bound is held to 1,000 + 8,000 ``n`` cycles, and the 36-candidate
+job is timed against its cycle target. The bound of ``retire`` also runs as an
+assertion in ``ht_search_ret``, so every simulated record is held to it.

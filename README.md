@@ -101,7 +101,7 @@ targets.
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
 | `make test` | the test command: pytest on the code construction, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
-| `make formal` | SymbiYosys checks of the bus ports, the record path and the retirement bound at reduced sizes (`doc/formal.rst`) |
+| `make formal` | SymbiYosys checks of the bus ports, the record path, the retirement bound and the progress bounds of the bus masters (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the eqy proofs of the equivalent ones |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
@@ -153,7 +153,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.6% / 95.9% | `make coverage` |
-| formal checks | every check passes | 12 of 12 (2 proofs, 5 bounded checks, 2 covers, 3 structural) | `make formal` |
+| formal checks | every check passes | 18 of 19 (6 proofs, 5 bounded checks, 4 covers, 3 structural); the read-master lemmas `rdm.beats` are undecided | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 22 killed, 4 proved by eqy, 2 waived, 2 survive | `make mutants` |
 | mutants killed, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 survive | `make mutants` |
 | cells, full design before placement | | 894,939 | `make synth` |
@@ -198,7 +198,7 @@ Failing tests run in `make test` and are listed with their reasons in
 | `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
-| The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
+| The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full design missed the clock by 427 ps in its last `make synth`, before the adder-tree fix of `ht_sclsum` | the full run takes about 90 minutes and was not repeated after the fix, so the full design is not yet shown to meet 575 MHz |
 | Eight clock gates carry `FLOPS` values that differ from the flops synthesis leaves behind them | synthesis trims constant flops and merges others; the enable fraction moves by about 0.1% |
 | CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
