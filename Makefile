@@ -191,10 +191,32 @@ gates: $(GATES_TAP)
 	@grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).x.log && \
 	  grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).init.log
 
-# report_power on the laid-out ht_bus with the activity of the gate-level run
-power:
-	$(MAKE) -C syn power TOP=ht_bus POWER_VCD=$(abspath $(GATES_DIR)/$(GATES_TEST).vcd) \
-	  POWER_SCOPE=ht_gates_tb/u_dut
+# power of the whole netlist of make synth with the toggle counts of one top-level test, dumped
+# from the rtl between its first doorbell and the end of that job
+POWER_TEST ?= target36
+POWER_DIR := $(BUILD)/power
+POWER_SAIF := $(POWER_DIR)/$(POWER_TEST).saif
+
+$(POWER_DIR)/saif/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/power/ht_saif_window.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --trace-saif --trace-max-array 65536 --trace-max-width 65536 \
+	  $(PARAMS_default) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) dv/power/ht_saif_window.sv \
+	  --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(POWER_SAIF): $(POWER_DIR)/saif/Vht_tb $(VECTORS)
+	@args=$$(awk '$$1 == "$(POWER_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
+	test -n "$$(awk '$$1 == "$(POWER_TEST)"' dv/tests/testlist.txt)" \
+	  || { echo "$(POWER_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
+	$(POWER_DIR)/saif/Vht_tb +TEST=$(POWER_TEST) $$args +SAIF=$@.tmp +verilator+rand+reset+2 \
+	  +verilator+seed+7 > $(POWER_DIR)/$(POWER_TEST).log 2>&1; \
+	grep -q "^SAIF close .*, 0 errors$$" $(POWER_DIR)/$(POWER_TEST).log \
+	  || { tail -20 $(POWER_DIR)/$(POWER_TEST).log; exit 1; }
+	mv $@.tmp $@
+
+power: $(POWER_SAIF)
+	$(MAKE) -C syn power POWER_SAIF=$(abspath $(POWER_SAIF)) \
+	  POWER_LOG=$(abspath $(POWER_DIR)/$(POWER_TEST).log)
 
 SIONNA_VENV := $(BUILD)/vectors/venv
 
