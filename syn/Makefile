@@ -46,21 +46,23 @@ pnr: layout
 # outputs of its flops, clock gates and macros
 RESULTS := $(WORK)/results/asap7/$(TOP)/base
 POWER_PERIOD := $(shell awk '$$2 == "clk_period" { print $$3 }' constraint.sdc)
+POWER_OUT := $(WORK)/power/$(basename $(notdir $(POWER_SAIF)))
 
 power: flow-home
 	@test -f $(RESULTS)/1_synth.odb -a -f $(RESULTS)/1_2_yosys.v \
 	  || { echo "no netlist in $(RESULTS), run make synth"; exit 1; }
 	@test -f "$(POWER_SAIF)" -a -f "$(POWER_LOG)" \
 	  || { echo "no activity file '$(POWER_SAIF)' or log '$(POWER_LOG)'"; exit 1; }
+	@mkdir -p $(POWER_OUT)
 	$(PYTHON) saif_netlist.py --rtl-saif $(POWER_SAIF) --log $(POWER_LOG) --scope ht_tb/u_dut \
 	  --netlist $(RESULTS)/1_2_yosys.v --top $(TOP) --period $(POWER_PERIOD) \
-	  --out $(WORK)/power_activity.saif --unmatched $(WORK)/power_unmatched.txt \
-	  | tee $(WORK)/power_map.txt; exit $${PIPESTATUS[0]}
-	POWER_ACTIVITY=$(WORK)/power_activity.saif POWER_SOURCE=$(notdir $(POWER_SAIF)) \
-	  POWER_PERIOD=$(POWER_PERIOD) POWER_REPORT=$(WORK)/power_report.txt \
+	  --out $(POWER_OUT)/activity.saif --unmatched $(POWER_OUT)/unmatched.txt \
+	  | tee $(POWER_OUT)/map.txt; exit $${PIPESTATUS[0]}
+	POWER_ACTIVITY=$(POWER_OUT)/activity.saif POWER_SOURCE=$(notdir $(POWER_SAIF)) \
+	  POWER_PERIOD=$(POWER_PERIOD) POWER_REPORT=$(POWER_OUT)/report.txt \
 	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/power.tcl RUN_LOG_NAME_STEM=1_4_power
-	$(PYTHON) power_summary.py --map $(WORK)/power_map.txt --report $(WORK)/power_report.txt \
-	  --period $(POWER_PERIOD) | tee $(WORK)/power.txt; exit $${PIPESTATUS[0]}
+	$(PYTHON) power_summary.py --map $(POWER_OUT)/map.txt --report $(POWER_OUT)/report.txt \
+	  --period $(POWER_PERIOD) | tee $(POWER_OUT)/summary.txt; exit $${PIPESTATUS[0]}
 
 clean:
 	rm -rf $(WORK)

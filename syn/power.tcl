@@ -19,7 +19,7 @@ foreach scene $::env(CORNERS) {
   set file [open $out a]
   puts $file "\ncorner $scene"
   close $file
-  report_power -scene $scene >> $out
+  report_power -scene $scene -digits 4 >> $out
 }
 set file [open $out a]
 puts $file ""
