@@ -106,7 +106,7 @@ targets.
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
 | `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
-| `make power` | OpenSTA `report_power` of the laid-out unit with the activity of `make gates`, outside CI |
+| `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
@@ -162,7 +162,9 @@ build (`default.*`) and on the build without cache and adaptive list
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
 | `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
 | `ht_bus` netlist replay of `target36` in Icarus | control outputs known after reset from X, outputs equal to the RTL from a random state | from X met; from a random state failed on the line defaults, see the known issues | `make gates` |
-| power of `ht_bus` after global route with the activity of that replay, slow / fast corner | reported, not targeted | 7.53 / 11.2 mW | `make power` |
+| power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 19.94 / 27.14 mW | `make power` |
+| energy of that job, slow / fast corner | reported, not targeted | 985.7 / 1,341.7 nJ | `make power` |
+| power and energy of the same job with its line words (13,054 cycles), slow / fast corner | reported, not targeted | 20.48 / 28.01 mW, 464.9 / 635.9 nJ | `make power POWER_TEST=target36_lines` |
 
 The BLER figures come from the bit-exact reference model on 10,000 frames per
 Es/N0 step, five steps per point. The test suite shows that the model and the
@@ -181,6 +183,14 @@ buffering of that fanout. The run read the RTL before the counters of the bus
 read master, the CCE cache and the job queue were given their reset and before
 the register renames and named widths, which change no logic otherwise.
 
+The power figures come from the unplaced netlist, so nets carry pin
+capacitance only and there is no clock tree, which understates switching
+power. The activity is a SAIF of the RTL simulation from the doorbell to the
+end of the job, mapped onto the netlist by register name. It sets every flop
+clock pin, every clock-gate output and 84,193 of the 85,026 flop outputs, and
+OpenSTA propagates the rest. The 784 flops of the oversized compare table (see
+the known issues) have no activity from the file.
+
 ## Known issues
 
 Failing tests run in `make test` and are listed with their reasons in
@@ -193,7 +203,6 @@ Failing tests run in `make test` and are listed with their reasons in
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
 | `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
-| Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
 | CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
