@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
 """Runs simulation tests and reports each one by its TEST line."""
 import argparse
+import os
 import re
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -23,21 +27,34 @@ def load_known(path):
 
 def run_one(job):
     name, cmd, log, timeout = job
-    try:
-        proc = subprocess.run(cmd, shell=True, capture_output=True, text=True, timeout=timeout)
-        out = proc.stdout + proc.stderr
-        code = proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        out += f"\nwall-clock limit of {timeout} s reached\n"
+    start = time.time()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        # wait4 gives the processor time of the test and everything it started
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        with open(log, "a") as out:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
         code = -1
-    log.write_text(out)
+    seconds = (usage.ru_utime + usage.ru_stime, time.time() - start)
+    out = log.read_text(errors="replace")
     found = RESULT.findall(out)
     if code == 0 and len(found) == 1 and found[0][1] == "PASS":
-        return name, True, ""
+        return name, True, "", seconds
     if found and found[-1][1] == "FAIL":
-        return name, False, found[-1][2].strip(" :")
-    return name, False, f"no PASS line, exit code {code}"
+        return name, False, found[-1][2].strip(" :"), seconds
+    return name, False, f"no PASS line, exit code {code}", seconds
 
 
 def main():
@@ -66,7 +83,7 @@ def main():
         results = list(pool.map(run_one, jobs))
 
     passed, failed, known_failed, fixed = [], [], [], []
-    for name, ok, reason in results:
+    for name, ok, reason, _ in results:
         if ok:
             passed.append(name)
             if name in known:
@@ -83,6 +100,10 @@ def main():
         print(f"FAIL {name}: {reason}")
     for name in fixed:
         print(f"note: {name} passes but is still listed as a known issue")
+    total = sum(seconds[0] for *_, seconds in results)
+    print(f"processor seconds, {total:.0f} in all:")
+    for name, *_, seconds in sorted(results, key=lambda r: -r[3][0]):
+        print(f"  {name} {seconds[0]:.0f} (wall {seconds[1]:.0f})")
     print(f"{len(known_failed)} known issues failed as listed")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
