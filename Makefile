@@ -20,8 +20,11 @@ BUILDS := default base
 PARAMS_default := -GCACHE_EN=1 -GADAPTIVE_EN=1
 PARAMS_base := -GCACHE_EN=0 -GADAPTIVE_EN=0
 
+# The C++ is grouped into a fixed number of files, not one per build job, so the objects do not
+# depend on JOBS and a mutant build takes every object its fault leaves unchanged (the flags
+# are repeated in dv/mutants/run_mutants.py).
 VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	-O2 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
 .PHONY: all lint elab test vectors pytest sim unit coverage formal mutants synth pnr gates power bler crosscheck clean
@@ -130,8 +133,9 @@ coverage: vectors $(COV)/sim/Vht_tb
 	exit $$status
 
 # deliberate test bugs, each applied to a copy of rtl/ and run against its catching test
-mutants: vectors
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+mutants: vectors $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb)
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+	  --objects $(BUILD) --jobs $(JOBS)
 
 # SymbiYosys proofs at reduced sizes and the structural checks of the bus ports
 formal:
