@@ -27,7 +27,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit coverage formal mutants synth pnr gates power bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr gates power bler crosscheck clean
 
 all: lint elab test
 
@@ -119,6 +119,10 @@ $(COV)/sim/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
 	$(VERILATOR) $(VFLAGS) --coverage-line --coverage-user $(PARAMS_default) -Mdir $(@D) \
 	  -f $(RTL_F) $(REF) -f $(TB_F) --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
+
+# every simulation build, so that CI can compile them all before any stage runs its tests
+builds: $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) \
+	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(COV)/sim/Vht_tb
 
 coverage: vectors $(COV)/sim/Vht_tb
 	@rm -rf $(COV)/data $(COV)/annotated && mkdir -p $(COV)/data
