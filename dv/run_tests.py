@@ -35,13 +35,17 @@ def run_one(job):
 
         def stop():
             expired.set()
-            os.killpg(proc.pid, signal.SIGKILL)
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                expired.clear()
 
         timer = threading.Timer(timeout, stop)
         timer.start()
         # wait4 gives the processor time of the test and everything it started
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
+        timer.join()
         proc.returncode = code = os.waitstatus_to_exitcode(status)
     if expired.is_set():
         with open(log, "a") as out:

@@ -46,7 +46,10 @@ def run_timed(cmd, log, timeout=None):
 
         def stop():
             expired.set()
-            os.killpg(proc.pid, signal.SIGKILL)
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                expired.clear()
 
         timer = threading.Timer(timeout, stop) if timeout else None
         if timer:
@@ -54,6 +57,7 @@ def run_timed(cmd, log, timeout=None):
         _, status, usage = os.wait4(proc.pid, 0)
         if timer:
             timer.cancel()
+            timer.join()
         proc.returncode = os.waitstatus_to_exitcode(status)
     code = None if expired.is_set() else proc.returncode
     return code, usage.ru_utime + usage.ru_stime
