@@ -93,13 +93,17 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
 eqy, Icarus Verilog for the gate-level run, Python 3 with
 `dv/vectors/requirements.txt`, and the OpenROAD flow in `$FLOW_HOME` for
 synthesis and layout. `.ci/run` installs the Python packages and runs the CI
-targets.
+targets. It compiles every simulation build first (`make builds`), with lint,
+elab and formal running beside the builds, and then runs test, coverage and
+mutants side by side. Each stage writes its log to `build/ci`, and the logs are
+printed at the end.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the build without cache and adaptive list (waivers with reasons in `rtl/ht.vlt`) |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
 | `make test` | the test command: pytest on the code construction, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
+| `make builds` | every Verilator build of test and coverage |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
 | `make formal` | SymbiYosys checks of the bus ports, the record path and the retirement bound at reduced sizes (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the eqy proofs of the equivalent ones |
@@ -201,4 +205,4 @@ Failing tests run in `make test` and are listed with their reasons in
 | The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
 | The full design missed the clock by 427 ps in its last `make synth`, before the adder-tree fix of `ht_sclsum` | the full run takes about 90 minutes and was not repeated after the fix, so the full design is not yet shown to meet 575 MHz |
 | Eight clock gates carry `FLOPS` values that differ from the flops synthesis leaves behind them | synthesis trims constant flops and merges others; the enable fraction moves by about 0.1% |
-| CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
+| CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
