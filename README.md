@@ -93,13 +93,17 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
 eqy, Icarus Verilog for the gate-level run, Python 3 with
 `dv/vectors/requirements.txt`, and the OpenROAD flow in `$FLOW_HOME` for
 synthesis and layout. `.ci/run` installs the Python packages and runs the CI
-targets.
+targets. It compiles every simulation build first (`make builds`), with lint,
+elab and formal running beside the builds, and then runs test, coverage and
+mutants side by side. Each stage writes its log to `build/ci`, and the logs are
+printed at the end.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the build without cache and adaptive list (waivers with reasons in `rtl/ht.vlt`) |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
 | `make test` | the test command: pytest on the code construction and on `sw/ht_regs.h` against the register map, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
+| `make builds` | every Verilator build of test and coverage |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
 | `make formal` | SymbiYosys checks of the bus ports, the record path, the retirement bound and the progress bounds of the bus masters (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
@@ -205,4 +209,4 @@ Failing tests run in `make test` and are listed with their reasons in
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
-| CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
+| CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
