@@ -90,7 +90,8 @@ answered OKAY. Reserved bits read as zero and ignore writes.
      - ``ID``
      - RO
      - 0x48540100
-     - block identifier and version
+     - [31:16] block identifier 0x4854, [15:8] major version 1, [7:0] minor
+       version 0
    * - 0x008
      - ``STATUS``
      - RO
