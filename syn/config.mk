@@ -1,6 +1,6 @@
 export PLATFORM = asap7
 
-# make pnr lays out one unit (ht_bus). The full design has about 600,000 cells, far past the
+# make pnr lays out one unit (ht_bus). The full design has about 900,000 cells, far past the
 # 40,000 above which the specification allows layout unit by unit.
 TOP ?= ht_top
 export DESIGN_NAME = $(TOP)
@@ -25,8 +25,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.55
+# room for the router, since at 45 percent utilization and density 0.55 detailed routing
+# of ht_bus still had 4,688 violations after its second pass
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
