@@ -161,12 +161,13 @@ $(GATES_DIR)/tap/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/gates/ht_bus_tap.sv
 	  dv/gates/ht_bus_tap.sv --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
+# the recorded run checks every record against the model and leaves the cycle target to make test
 $(GATES_TAP): $(GATES_DIR)/tap/Vht_tb vectors
 	@args=$$(awk '$$1 == "$(GATES_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
 	test -n "$$(awk '$$1 == "$(GATES_TEST)"' dv/tests/testlist.txt)" \
 	  || { echo "$(GATES_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
-	$(GATES_DIR)/tap/Vht_tb +TEST=$(GATES_TEST) $$args +TAP=$@.tmp +verilator+rand+reset+2 \
-	  +verilator+seed+7 > $(GATES_DIR)/$(GATES_TEST).rtl.log 2>&1; \
+	$(GATES_DIR)/tap/Vht_tb +TEST=$(GATES_TEST) $$args +TAP=$@.tmp +NO_CYCLE_TARGET \
+	  +verilator+rand+reset+2 +verilator+seed+7 > $(GATES_DIR)/$(GATES_TEST).rtl.log 2>&1; \
 	grep -q "^TEST $(GATES_TEST) PASS" $(GATES_DIR)/$(GATES_TEST).rtl.log \
 	  || { tail -20 $(GATES_DIR)/$(GATES_TEST).rtl.log; exit 1; }
 	mv $@.tmp $@
