@@ -1,6 +1,6 @@
 export PLATFORM = asap7
 
-# make pnr lays out one unit (ht_bus). The full design has about 900,000 cells, far past the
+# make pnr lays out one unit (ht_bus). The full design has about 810,000 cells, far past the
 # 40,000 above which the specification allows layout unit by unit.
 TOP ?= ht_top
 export DESIGN_NAME = $(TOP)
