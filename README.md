@@ -165,7 +165,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | cell area / macro area | | 102,233 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
 | `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
-| `ht_bus` netlist replay of `target36` in Icarus | control outputs known after reset from X, outputs equal to the RTL from a random state | from X met; from a random state failed on the line defaults, see the known issues | `make gates` |
+| `ht_bus` netlist replay of `target36` in Icarus (28,882 cycles) | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of all 5,358 flops | `make gates` |
 | power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 19.94 / 27.14 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 985.7 / 1,341.7 nJ | `make power` |
 | power and energy of the same job with its line words (13,054 cycles), slow / fast corner | reported, not targeted | 20.48 / 28.01 mW, 464.9 / 635.9 nJ | `make power POWER_TEST=target36_lines` |
@@ -206,7 +206,6 @@ Failing tests run in `make test` and are listed with their reasons in
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
 | `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
-| The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
 | CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
