@@ -242,13 +242,13 @@ them.
      - 433
      - job start into table ``t``
    * - ``u_ret.u_table_gate``
-     - 3,136
+     - 2,352
      - result written to the store
 
 The flop counts are those of the synthesized netlist. The top bit of the
 candidate count in a header is always zero and is dropped. The compare table
-is built with a row for each of the 64 values of the candidate index, 16 more
-than the slots.
+has exactly 48 rows of 49 flops, because its rows are written and read through
+decoded slot numbers.
 
 Build options
 -------------

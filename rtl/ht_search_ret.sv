@@ -69,6 +69,7 @@ module ht_search_ret
   logic [CCE_W-1:0] last_cce_r[CAND_MAX];
   logic [SIG_W-1:0] sig_r[CAND_MAX];
   logic [SIG_W-1:0] res_sig;
+  logic [CAND_MAX-1:0] row_write;
   logic table_clk;
 
   // key of the record being retired
@@ -77,6 +78,11 @@ module ht_search_ret
   logic [CCE_W-1:0] key_cce_r;
   logic [CCE_W-1:0] key_last_cce_r;
   logic [SIG_W-1:0] key_sig_r;
+  logic [RNTI_IDX_W-1:0] key_rnti;
+  logic [A_W-1:0] key_a;
+  logic [CCE_W-1:0] key_cce;
+  logic [CCE_W-1:0] key_last_cce;
+  logic [SIG_W-1:0] key_sig;
   logic [CAND_MAX-1:0] match;
   logic [CAND_MAX-1:0] match_r;
   logic match_any;
@@ -135,25 +141,49 @@ module ht_search_ret
     for (int w = 0; w < A_MAX / SIG_W; w++) res_sig ^= i_res_rec.payload[w*SIG_W+:SIG_W];
   end
 
-  // synthesis builds the table with a row for every value of the candidate index, 16 beyond the
-  // last slot
   ht_clkgate #(
-      .FLOPS(2 ** CAND_W * (RNTI_IDX_W + A_W + 2 * CCE_W + SIG_W))
+      .FLOPS(CAND_MAX * (RNTI_IDX_W + A_W + 2 * CCE_W + SIG_W))
   ) u_table_gate (
       .i_clk (i_clk),
       .i_en  (i_res_valid),
       .o_gclk(table_clk)
   );
 
+  // rows are written and read through decoded slot numbers, not through the 6-bit index, because
+  // synthesis otherwise builds a row for all 64 index values
+  always_comb begin
+    for (int j = 0; j < CAND_MAX; j++) row_write[j] = i_res_valid && i_res_rec.cand == CAND_W'(j);
+  end
+
   // the write enable repeats the gate enable, so the table holds even where the gate is modelled
   // as a plain clock, as it is in the formal proofs
   always_ff @(posedge table_clk) begin
-    if (i_res_valid) begin
-      rnti_r[i_res_rec.cand] <= i_res_rec.rnti_idx;
-      a_r[i_res_rec.cand] <= i_res_a;
-      cce_r[i_res_rec.cand] <= i_res_cce;
-      last_cce_r[i_res_rec.cand] <= i_res_last_cce;
-      sig_r[i_res_rec.cand] <= res_sig;
+    for (int j = 0; j < CAND_MAX; j++) begin
+      if (row_write[j]) begin
+        rnti_r[j] <= i_res_rec.rnti_idx;
+        a_r[j] <= i_res_a;
+        cce_r[j] <= i_res_cce;
+        last_cce_r[j] <= i_res_last_cce;
+        sig_r[j] <= res_sig;
+      end
+    end
+  end
+
+  // key lookup
+  always_comb begin
+    key_rnti = '0;
+    key_a = '0;
+    key_cce = '0;
+    key_last_cce = '0;
+    key_sig = '0;
+    for (int j = 0; j < CAND_MAX; j++) begin
+      if (idx_r == CAND_W'(j)) begin
+        key_rnti = rnti_r[j];
+        key_a = a_r[j];
+        key_cce = cce_r[j];
+        key_last_cce = last_cce_r[j];
+        key_sig = sig_r[j];
+      end
     end
   end
 
@@ -244,11 +274,11 @@ module ht_search_ret
 
   always_ff @(posedge i_clk) begin
     if (state_r == RT_WAIT) begin
-      key_rnti_r <= rnti_r[idx_r];
-      key_a_r <= a_r[idx_r];
-      key_cce_r <= cce_r[idx_r];
-      key_last_cce_r <= last_cce_r[idx_r];
-      key_sig_r <= sig_r[idx_r];
+      key_rnti_r <= key_rnti;
+      key_a_r <= key_a;
+      key_cce_r <= key_cce;
+      key_last_cce_r <= key_last_cce;
+      key_sig_r <= key_sig;
     end
 
     if (state_r == RT_READ) match_r <= match;

@@ -195,5 +195,4 @@ Failing tests run in `make test` and are listed with their reasons in
 | The gate-level replay from a random flop state failed (`gates.target36`) | the line-default constant was then a nested pattern that synthesis applied to the members of `line_t`; it is now a replication, with which a scratch synthesis passed, but `make gates` has not been run again |
 | Power is reported for `ht_bus` only, after global route | the requirement asks for the whole design with the activity of the 36-candidate job; the full design has no layout |
 | The formal job bound covers retirement only, and the read and write masters are checked to a bounded depth | k-induction and PDR did not finish for the masters; fetch and decoding are left to the testbench watchdog (`doc/formal.rst`) |
-| The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
 | CI takes about 34 minutes on 8 cores, above the aim of half an hour | the mutant builds, one Verilator build per row, and the test suite on two builds |
