@@ -63,11 +63,11 @@ module ht_search_ret
   // per-slot compare table
   logic [CAND_MAX-1:0] found_r;
   logic [CAND_MAX-1:0] found_nxt;
-  logic [RNTI_IDX_W-1:0] rnti_r[CAND_MAX];
-  logic [A_W-1:0] a_r[CAND_MAX];
-  logic [CCE_W-1:0] cce_r[CAND_MAX];
-  logic [CCE_W-1:0] last_cce_r[CAND_MAX];
-  logic [SIG_W-1:0] sig_r[CAND_MAX];
+  logic [CAND_MAX-1:0][RNTI_IDX_W-1:0] rnti_r;
+  logic [CAND_MAX-1:0][A_W-1:0] a_r;
+  logic [CAND_MAX-1:0][CCE_W-1:0] cce_r;
+  logic [CAND_MAX-1:0][CCE_W-1:0] last_cce_r;
+  logic [CAND_MAX-1:0][SIG_W-1:0] sig_r;
   logic [SIG_W-1:0] res_sig;
   logic [CAND_MAX-1:0] row_write;
   logic table_clk;
