@@ -141,7 +141,7 @@ build (`default.*`) and on the build without cache and adaptive list
 |---|---|---|---|
 | cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
 | cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 15.86% / 16.47% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 16.79% / 17.39% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
 | mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
@@ -173,13 +173,22 @@ to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
 0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
 The enable fraction counts 85,026 flops, the figure of the `make synth` run
 above, in which the flops behind all 237 clock gates equal their `FLOPS`
-values (72,890 flops).
+values (72,890 flops). That run still had 64 rows in the compare table of
+`ht_search_ret`. The table now has 48 rows, its gate counts 2,352 flops and
+the gates 72,106, so the 784 flops removed are counted as ungated flops that
+are always enabled until the total is taken from a new full synthesis.
 
 The worst path of that run starts at the parent-select outputs of `ht_crcsel`
 and ends in the partial-sum registers of `ht_scllane`, and most of its delay is
 buffering of that fanout. The run read the RTL before the counters of the bus
 read master, the CCE cache and the job queue were given their reset and before
 the register renames and named widths, which change no logic otherwise.
+
+`ht_search_ret` alone, synthesized with its 48-row compare table, has 19,735
+cells, 3,118 flops and 2,844 µm² of cells, against 24,589 cells, 3,902 flops
+and 3,432 µm² with 64 rows. Its worst slack is +1,129 ps register to register
+and +496 ps from inputs and to outputs, and the flops behind its table gate
+equal the 2,352 of `FLOPS` (`make synth TOP=ht_search_ret`).
 
 ## Known issues
 
