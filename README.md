@@ -145,7 +145,7 @@ build (`default.*`) and on the build without cache and adaptive list
 |---|---|---|---|
 | cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
 | cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 15.86% / 16.47% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 16.79% / 17.39% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
 | mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
@@ -179,7 +179,10 @@ to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
 0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
 The enable fraction counts 85,026 flops, the figure of the `make synth` run
 above, in which the flops behind all 237 clock gates equal their `FLOPS`
-values (72,890 flops).
+values (72,890 flops). That run still had 64 rows in the compare table of
+`ht_search_ret`. The table now has 48 rows, its gate counts 2,352 flops and
+the gates 72,106, so the 784 flops removed are counted as ungated flops that
+are always enabled until the total is taken from a new full synthesis.
 
 The worst path of that run starts at the parent-select outputs of `ht_crcsel`
 and ends in the partial-sum registers of `ht_scllane`, and most of its delay is
@@ -192,8 +195,14 @@ capacitance only and there is no clock tree, which understates switching
 power. The activity is a SAIF of the RTL simulation from the doorbell to the
 end of the job, mapped onto the netlist by register name. It sets every flop
 clock pin, every clock-gate output and 84,193 of the 85,026 flop outputs, and
-OpenSTA propagates the rest. The 784 flops of the oversized compare table (see
-the known issues) have no activity from the file.
+OpenSTA propagates the rest. That netlist still had the compare table of `ht_search_ret` as 64 rows, whose
+784 unused flops have no activity from the file.
+
+`ht_search_ret` alone, synthesized with its 48-row compare table, has 19,735
+cells, 3,118 flops and 2,844 µm² of cells, against 24,589 cells, 3,902 flops
+and 3,432 µm² with 64 rows. Its worst slack is +1,129 ps register to register
+and +496 ps from inputs and to outputs, and the flops behind its table gate
+equal the 2,352 of `FLOPS` (`make synth TOP=ht_search_ret`).
 
 ## Known issues
 
@@ -207,5 +216,4 @@ Failing tests run in `make test` and are listed with their reasons in
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
 | `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
-| The compare table of `ht_search_ret` is synthesized as 64 rows of 49 flops, where 48 are used (784 flops and their multiplexers unused) | synthesis maps the array, read with an unbounded 6-bit index, to a 64-word memory; the fix (a 48-entry one-hot read) needs a new `make synth` and was not made |
 | CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
