@@ -114,10 +114,12 @@ printed at the end.
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
-The full design has over 600,000 cells before placement, far past the 40,000
+The full design has about 810,000 cells before placement, far past the 40,000
 cells up to which a block is laid out whole, so `make pnr` lays out one unit at
-a time from the same `syn/config.mk` and `syn/constraint.sdc`. Only `ht_bus`
-has been run so far, and that run did not finish (see the known issues).
+a time from the same `syn/config.mk` and `syn/constraint.sdc`. `ht_bus` (27,809
+cells with its queue RAM) is the unit laid out so far, because it holds every
+port of the block and a macro, and it has not reached a finished layout (see
+the known issues).
 
 ## Code construction and py3gpp
 
