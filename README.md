@@ -8,6 +8,9 @@ and, where a metric test allows, again at list size 8, and writes one 16-byte
 record per candidate, in job order, to a ring in memory, followed by a level
 interrupt.
 
+This is version 1.0 of the block, and its `ID` register reads 0x48540100.
+The known issues at the end list what is still missed.
+
 ```
  AXI4-Lite ─> ht_bus (registers, 4-slot job queue) ─job─> ht_search ─loads─> ht_ccecache <─chunks─ ht_bus (AXI read)
                                                              │                   │ chunks
@@ -166,7 +169,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | flip-flops / clock gates | | 85,026 / 237 | `make synth` |
 | cell area / macro area | | 102,233 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
-| `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished: detailed routing was stopped in its second pass with 4,688 violations; setup +355 ps and hold +10.5 ps after global route | `make pnr` |
+| `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished (missed): 1,682 router violations at 90% of the second detailed-routing pass, then stopped; 0 overflow, setup +322.6 ps and hold +23.0 ps after global route | `make pnr` |
 | `ht_bus` netlist replay of `target36` in Icarus (28,882 cycles) | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of all 5,358 flops | `make gates` |
 | power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 19.94 / 27.14 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 985.7 / 1,341.7 nJ | `make power` |
@@ -216,6 +219,7 @@ Failing tests run in `make test` and are listed with their reasons in
 | The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
-| `make pnr` has not completed a layout | the one run, of `ht_bus`, was stopped during detailed routing because the machine was shared; no other unit and no reduced-size build of the whole design has been laid out |
+| `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing, each when its session ended: at 45% utilization and density 0.55 with 4,688 violations after the second pass, and at 30% and 0.45 (the committed `syn/config.mk`) with 1,682 violations at 90% of the second pass, which took about 40 and 25 minutes each on a shared machine; no other unit has been laid out |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
+| The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
 | CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
