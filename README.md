@@ -219,7 +219,7 @@ Failing tests run in `make test` and are listed with their reasons in
 | The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
-| `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing, each when its session ended: at 45% utilization and density 0.55 with 4,688 violations after the second pass, and at 30% and 0.45 (the committed `syn/config.mk`) with 1,682 violations at 90% of the second pass, which took about 40 and 25 minutes each on a shared machine; no other unit has been laid out |
+| `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing: the first, at 45% utilization and density 0.55, to free the shared machine, with 4,688 violations after its second pass, and the second, at 30% and 0.45 (the committed `syn/config.mk`), when its session ended, with 1,682 violations at 90% of its second pass (its first pass took 40 minutes); no other unit has been laid out |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
 | CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
