@@ -99,7 +99,8 @@ synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage and
 mutants side by side. Each stage writes its log to `build/ci`, and the logs are
-printed at the end.
+printed at the end. A run on a clean clone with an empty `HOME` took 1,591
+seconds on 8 cores.
 
 | Target | What it does |
 |---|---|
@@ -161,7 +162,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | noise-only candidates reported found, every level | none | 0 of 20,000 | `make bler` |
 | noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 93.6% / 95.9% | `make coverage` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.0% | `make coverage` |
 | formal checks | every check passes | 18 of 19 (6 proofs, 5 bounded checks, 4 covers, 3 structural); the read-master lemmas `rdm.beats` are undecided | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
 | mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
@@ -222,4 +223,3 @@ Failing tests run in `make test` and are listed with their reasons in
 | `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing: the first, at 45% utilization and density 0.55, to free the shared machine, with 4,688 violations after its second pass, and the second, at 30% and 0.45 (the committed `syn/config.mk`), when its session ended, with 1,682 violations at 90% of its second pass (its first pass took 40 minutes); no other unit has been laid out |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
-| CI has not been timed on 8 cores since its stages were overlapped and the mutant copies began to take the objects of `make test` | the last full run took about 34 minutes. The processor times of every stage, measured at two jobs on a shared machine, put the new order at about 20 minutes on 8 cores, ending with the longest mutant simulation (M23, about 11 minutes of one core) |
