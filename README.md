@@ -199,10 +199,10 @@ the register renames and named widths, which change no logic otherwise.
 The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The activity
 is a SAIF of the RTL simulation from the doorbell to the end of the job, mapped
-onto the netlist by register name. It sets every flop clock pin, every clock-
-gate output and 84,193 of the 85,026 flop outputs, and OpenSTA propagates the
-rest. That netlist still had the compare table of `ht_search_ret` as 64 rows,
-whose 784 unused flops have no activity from the file.
+onto the netlist by register name. It sets every flop clock pin, every
+clock-gate output and 84,193 of the 85,026 flop outputs, and OpenSTA propagates
+the rest. That netlist still had the compare table of `ht_search_ret` as 64
+rows, whose 784 unused flops have no activity from the file.
 
 `ht_search_ret` alone, synthesized with its 48-row compare table, has 19,735
 cells, 3,118 flops and 2,844 µm² of cells, against 24,589 cells, 3,902 flops
