@@ -12,6 +12,7 @@ module tb_bler;
   string in_path;
   string out_path;
   string line_text;
+  string trace_path;
   line_t line[2][LEVELS];
   int nodes;
   int in_fd;
@@ -36,6 +37,15 @@ module tb_bler;
           line[w/LEVELS][w%LEVELS] = line_text.substr(
               w * LINE_HEX_DIGITS, w * LINE_HEX_DIGITS + LINE_HEX_DIGITS - 1).atohex();
         end
+      end
+    end
+
+    // +TRACE= writes the check points of every pass for the line study
+    if ($value$plusargs("TRACE=%s", trace_path)) begin
+      ref_trace_fd = $fopen(trace_path, "w");
+      if (ref_trace_fd == 0) begin
+        $display("TEST bler FAIL: cannot open %s", trace_path);
+        failed = 1;
       end
     end
 
@@ -121,6 +131,7 @@ module tb_bler;
 
     if (in_fd != 0) $fclose(in_fd);
     if (out_fd != 0) $fclose(out_fd);
+    if (ref_trace_fd != 0) $fclose(ref_trace_fd);
     if (failed == 0)
       $display("TEST bler PASS: %0d frames, DETECT_MARGIN %0d", frames, DETECT_MARGIN);
     $finish;

@@ -453,9 +453,21 @@ package ht_ref_pkg;
     end
   endfunction
 
+  // Trace of every check point to this file when nonzero, for the line study of dv/bler. It
+  // changes no result. Lines: 0 list8 N K mu; 1 leaves info M pm0 frozen abs min crc width;
+  // 2 found crc_abort line_abort in_line depth metric.
+  int ref_trace_fd = 0;
+
+  function automatic void ref_trace_end(int trace_fd, pass_result_t result);
+    if (trace_fd == 0) return;
+    $fwrite(trace_fd, "2 %0d %0d %0d %0d %0d %0d 0 0 0\n", result.found, result.crc_abort,
+            result.line_abort, result.in_line, result.depth, result.metric);
+  endfunction
+
   function automatic pass_result_t ref_pass_core(code_t code, logic signed [7:0] d[NMAX], bit list8,
                                                  int rnti_count, logic [15:0] rnti[4], line_t line,
-                                                 bit nodes, output int unsigned events[COV_EVENTS]);
+                                                 bit nodes, int trace_fd,
+                                                 output int unsigned events[COV_EVENTS]);
     // one copy for all callers, since Verilator inlines a function at every call by default
     /*verilator no_inline_task*/
     pass_result_t result;
@@ -493,6 +505,13 @@ package ht_ref_pkg;
       end
     end
 
+    if (trace_fd != 0) begin
+      int magnitude_sum = 0;
+      for (int i = 0; i < size; i++) magnitude_sum += ref_magnitude(d[i]);
+      $fwrite(trace_fd, "0 %0d %0d %0d %0d %0d 0 0 0 0\n", list8, size, k_total,
+              magnitude_sum >> n_log, magnitude_sum);
+    end
+
     info = 0;
     leaf = 0;
     while (leaf < size) begin
@@ -506,6 +525,9 @@ package ht_ref_pkg;
       bit tie;
       bit crc_abort;
       logic [15:0] best_pm;
+      int trace_frozen;
+      int trace_abs;
+      int trace_min;
 
       // first qualifying node on the way down that starts at this leaf
       s = 0;
@@ -527,6 +549,41 @@ package ht_ref_pkg;
       bits  = 0;
       for (int lane = 0; lane < LIST; lane++) begin
         if (lanes[lane].held) ref_descend(lanes[lane], d, n_log, leaf, s);
+      end
+
+      // frozen leaves of this leaf or node and the lane-0 magnitudes they see
+      trace_frozen = 0;
+      trace_abs = 0;
+      trace_min = 0;
+      if (trace_fd != 0) begin
+        int negative = 0;
+        int positive = 0;
+        for (int i = 0; i < width; i++) begin
+          if (lanes[0].alpha[width+i] < 0) negative += ref_magnitude(lanes[0].alpha[width+i]);
+          else positive += ref_magnitude(lanes[0].alpha[width+i]);
+        end
+        case (kind)
+          NODE_RATE0: begin
+            trace_frozen = width;
+            trace_abs = negative + positive;
+            trace_min = negative + positive;
+          end
+          NODE_REP: begin
+            trace_frozen = width - 1;
+            if (width > 1) begin
+              trace_abs = negative + positive;
+              trace_min = (negative < positive) ? negative : positive;
+            end
+          end
+          NODE_SPC: begin
+            int q[NODE_BITS_MAX];
+            ref_rank(lanes[0], s, q);
+            trace_frozen = 1;
+            trace_abs = ref_magnitude(lanes[0].alpha[width+q[0]]);
+            trace_min = trace_abs;
+          end
+          default: ;
+        endcase
       end
 
       case (kind)
@@ -676,6 +733,9 @@ package ht_ref_pkg;
         if (lanes[lane].held && lanes[lane].pm < best_pm) best_pm = lanes[lane].pm;
       end
       result.in_line = !ref_line_exceeded(line, best_pm, leaf);
+      if (trace_fd != 0)
+        $fwrite(trace_fd, "1 %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", leaf, info, best_pm,
+                lanes[0].pm, trace_frozen, trace_abs, trace_min, crc_abort, width);
 
       // crc abort ahead of the line
       if (crc_abort) begin
@@ -683,6 +743,7 @@ package ht_ref_pkg;
         result.crc_abort = 1'b1;
         result.metric = lanes[0].pm;
         result.depth = K_W'(info);
+        ref_trace_end(trace_fd, result);
         return result;
       end
       if (!result.in_line) begin
@@ -690,6 +751,7 @@ package ht_ref_pkg;
         result.line_abort = 1'b1;
         result.metric = best_pm;
         result.depth = K_W'(info);
+        ref_trace_end(trace_fd, result);
         return result;
       end
 
@@ -709,7 +771,10 @@ package ht_ref_pkg;
         if (lanes[lane].mask != '0 && (best < 0 || lanes[lane].pm < lanes[best].pm)) best = lane;
       end
       result.depth = K_W'(k_total);
-      if (best < 0) return result;
+      if (best < 0) begin
+        ref_trace_end(trace_fd, result);
+        return result;
+      end
       result.metric = lanes[best].pm;
       if (int'(lanes[best].pm) - int'(least) <= DETECT_MARGIN) begin
         events[COV_FOUND]++;
@@ -720,6 +785,7 @@ package ht_ref_pkg;
         events[COV_MARGIN]++;
       end
     end
+    ref_trace_end(trace_fd, result);
     return result;
   endfunction
 
@@ -754,7 +820,7 @@ package ht_ref_pkg;
       input line_t line = ht_pkg::LINE_DEFAULT, input bit nodes = 1'b1);
     pass_result_t result;
     int unsigned  events [COV_EVENTS];
-    result = ref_pass_core(code, d, list8, rnti_count, rnti, line, nodes, events);
+    result = ref_pass_core(code, d, list8, rnti_count, rnti, line, nodes, ref_trace_fd, events);
     for (int v = 0; v < COV_EVENTS; v++) ref_cover[list8][v] += events[v];
     return result;
   endfunction
