@@ -166,20 +166,53 @@ bit of a node counted when the node ends.
 Metric line
 -----------
 
-Every pass carries a metric line taken from its job: the offset ``o`` and the
-slope ``s`` (in 1/256 per leaf) of the line word for the list size of the pass
-and the aggregation level of the candidate. At the end of each leaf or node
-decoded whole, once its metric updates and its CRC checks are done, the
-smallest metric ``M`` of the paths in the list, failed or not, is compared with
-the line. Forks inside a node are not checked. With ``i`` leaves decided (``i``
-from 1, a node of size ``2^s`` counting ``2^s`` leaves), the pass ends when
-``256 M > 256 o + i s``. It is then not found with a line abort, reports ``M``
-and has the depth of the information bits decided so far. A CRC abort at the
-same leaf or node takes precedence. The check applies to the last leaf or node
-as well, so a pass that reaches the end with its best metric above the line is
-not found. The line word 0xFFFF0000 (``o`` = 65535, ``s`` = 0) never ends a
-pass. A line word that the job leaves unwritten takes the default of
-``LINE_DEFAULTS`` in the package for its list size and level.
+A pass ends early when its best path metric rises above a line that grows with
+the LLR magnitudes of the frozen leaves decoded so far. On a frozen leaf a
+noise path pays about half of what the leaf's LLR magnitude offers, and a path
+that follows a DCI pays far less, so the line is a fraction of the magnitude
+that a noise path would pay, which holds at any LLR scale. Its offset scales
+with the channel magnitude of the candidate.
+
+The channel magnitude of a candidate at level ``L`` is
+
+``mu = floor((|e_0| + .. + |e_{E-1}|) / 2^(6 + log2 L))``,
+
+taken over its ``E`` channel LLRs as read (-32 read as -31), an integer from 0
+to 52. It is formed before the first pass of the candidate and serves every
+pass of it.
+
+Every pass takes the line word of its list size and the level of its candidate
+(see the job words in *Houting-SCL interface*), which gives the offset ``O``
+(16 bits) and the slope ``S`` (8 bits). At the start of the pass the line is
+``R = O mu``.
+
+Each leaf or node decoded whole adds ``S F`` to ``R``, where ``F`` comes from
+the LLRs ``alpha`` with which lane 0 entered it (lane 0 holds the path of rank
+0 after the last fork before it):
+
+* frozen leaf: ``F = |alpha|``,
+* rate-0 node: ``F`` is the sum of ``|alpha_i|`` over the node,
+* repetition node: ``F`` is the sum of ``|alpha_i|`` over the node,
+* SPC node: ``F = |alpha_{q_0}|``, ``q_0`` being its least reliable position,
+* information leaf and rate-1 node: ``F = 0``.
+
+``F`` is below 2^16 and ``S F`` below 2^24. ``R`` is exact and stays below
+2^25, with no saturation.
+
+When the leaf or node has been decoded and its metric updates and CRC checks
+are done, ``R`` takes ``S F`` and the smallest metric ``M`` of the paths in
+the list, failed or not, is compared with it. The pass ends when
+``256 M > R``. It is then not found with a line abort, reports ``M`` and has
+the depth of the information bits decided so far. Forks inside a node are not
+checked. A CRC abort at the same leaf or node takes precedence. The check
+applies to the last leaf or node as well, so a pass that reaches the end with
+its best metric above the line is not found.
+
+A line word whose ``O`` is 0xFFFF never ends a pass, whatever ``mu`` and
+``S``. A line word that the job leaves unwritten takes the default of
+``LINE_DEFAULTS`` in the package for its list size and level. The defaults and
+the words that software writes at low SNR are given in *Houting-SCL
+interface*.
 
 Adaptive list
 -------------
@@ -190,11 +223,20 @@ with the line for list size 2.
 * A found pass is final.
 * A pass that ends with a line abort is final and not found.
 * A pass that ends not found at the last leaf, or with a CRC abort, is decoded
-  again at list size 8 with the line for list size 8, when ``256 M <= 256 o + i
-  s`` holds for its ``M`` and ``i`` at its end on the list-2 line. At the last
-  leaf this always holds, because the line check has passed there. The record
-  then takes the outcome of the list-8 pass and has its rerun flag set.
+  again at list size 8 with the line for list size 8 when it passes the rerun
+  test. The record then takes the outcome of the list-8 pass and has its rerun
+  flag set.
 * Otherwise the list-2 pass is final and not found.
+
+The rerun test moves the list-2 line to the rerun offset ``Or`` of the level,
+held in the list-2 line word (``Or`` is 64 times its 8-bit field, 0 to 16,320).
+With ``R``, ``M`` and ``mu`` of the list-2 pass at its last check (the leaf or
+node at which it ended, its ``S F`` included), the candidate is rerun when
+
+``256 M <= R - O mu + Or mu``.
+
+``Or mu`` is formed with ``O mu`` at the start of the pass. A list-2 line word
+whose ``O`` is 0xFFFF always passes the rerun test.
 
 With ``ADAPTIVE_EN = 0`` every valid candidate is decoded once at list size 8
 with the line for list size 8. The abort flag of a record is set when its final

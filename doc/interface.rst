@@ -208,11 +208,11 @@ The staging window holds one job of 64 words. Word ``w`` is at offset
      - when the RNTI count is above 2
    * - 5 to 14
      - ``JOB_LINE``
-     - [15:0] slope in 1/256 per leaf, [31:16] offset; word 5 + 5 ``s`` + ``g``
+     - [7:0] slope ``S``, [15:8] rerun offset ``Or`` / 64 (list size 2 only,
+       reserved at list size 8), [31:16] offset ``O``; word 5 + 5 ``s`` + ``g``
        for list size 2 (``s`` = 0) or 8 (``s`` = 1) and level index ``g``
-       (levels 1, 2, 4, 8, 16)
-     - no, ``LINE_DEFAULTS`` of the package when unwritten (0xFFFF0000,
-       a line that never ends a pass, for every word)
+       (levels 1, 2, 4, 8, 16), see `Metric line words`_
+     - no, ``LINE_DEFAULTS`` of the package when unwritten
    * - 15
      - reserved
      - unmapped
@@ -228,8 +228,8 @@ sees a later staging write. The tail slot keeps a written flag for every word,
 cleared when the slot becomes the tail after a doorbell or reset. A word counts
 as written after any write to it, whatever its strobes. A write to a word that
 was not written since the slot became the tail starts from zero, or from
-0xFFFF0000 for a line word, so bytes with a clear strobe keep that value. A line word that was
-never written is read as 0xFFFF0000, a line that never ends a pass. While all
+0xFFFF0000 for a line word, so bytes with a clear strobe keep that value. A line
+word that was never written takes its value from ``LINE_DEFAULTS``. While all
 four slots hold jobs, there is no tail slot, and a staging write is answered
 SLVERR and changes nothing, not even a written flag.
 
@@ -250,6 +250,99 @@ record has returned.
 The queue serves one AXI4-Lite write at a time, so staging writes and doorbells
 take effect in the order of their write responses. A staging write that is
 answered OKAY belongs to the job of the next successful doorbell.
+
+Metric line words
+-----------------
+
+A line word gives the offset ``O``, the slope ``S`` and, at list size 2, the
+rerun offset ``Or`` of the metric line of one list size and level, as defined
+in *Houting-SCL decoder* (sections Metric line and Adaptive list). The line
+starts at ``O mu``, where ``mu`` is the channel magnitude of the candidate,
+and rises by ``S`` times the LLR magnitude of each frozen leaf or node. Bits
+[15:8] of a list-8 word are stored as written and never used. A word whose
+``O`` is 0xFFFF never ends a pass and, at list size 2, always passes the rerun
+test, so 0xFFFF0000 turns the metric test off.
+
+The package (``rtl/ht_pkg.sv``) holds these constants, which the decoder and
+its reference model share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``LINE_DEFAULTS``
+     - table below
+     - ``line_t [1:0][LEVELS-1:0]``, by list size (0 for 2, 1 for 8) and level
+       index, the words of unwritten line words
+   * - ``line_t``
+     - ``{offset[15:0], rerun[7:0], slope[7:0]}``
+     - packed line word, ``rerun`` = ``Or`` / 64
+   * - ``LINE_OPEN``
+     - 0xFFFF
+     - offset that never ends a pass and always passes the rerun test
+   * - ``RERUN_UNIT``
+     - 64
+     - ``Or`` per unit of the ``rerun`` field
+   * - ``MU_SHIFT``
+     - 6
+     - ``mu`` is the sum of ``|e_k|`` over the candidate shifted right by
+       ``MU_SHIFT`` + log2 ``L``
+
+The defaults keep every DCI of a level from the Es/N0 threshold of the level
+up. Below it, software that knows the Es/N0 of the CORESET writes the low-SNR
+words of the level. Es/N0 is per QPSK symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Default, list 2
+     - Default, list 8
+     - Threshold
+     - Below it, list 2
+     - Below it, list 8
+   * - 1
+     - 0x026E0903
+     - 0x01F40007
+     - 5 dB
+     - 0x00CA024B
+     - 0x01DF0025
+   * - 2
+     - 0x02DC0043
+     - 0x026E0042
+     - 2 dB
+     - 0x031C035B
+     - 0x04A40045
+   * - 4
+     - 0x083E0F57
+     - 0x1AC70021
+     - -2 dB
+     - 0x0C82275B
+     - 0x19F90039
+   * - 8
+     - 0x1DC50028
+     - 0x1EBC0025
+     - -4 dB
+     - 0x1DB3754C
+     - 0x2631003B
+   * - 16
+     - 0x1FA80046
+     - 0x20CB0044
+     - -8 dB
+     - 0x23AF855A
+     - 0x41C6003B
+
+The words come from the bit-exact model on the frames of ``make bler``
+(``dv/bler/line_study.py``). Passes were traced with open lines and every
+candidate word was replayed on the traces. Each word is the offset and slope
+that end noise-only passes earliest while losing at most a tenth of the block
+errors of open lines at each Es/N0 they cover. The defaults cover the
+threshold and above, with signal frames up to 6 dB. The low-SNR words cover
+every Es/N0 measured for the level. The rerun offset comes from the same
+replay with the slope of the list-2 word. ``make bler`` applies the words in
+force at each Es/N0 of its sweep.
 
 LLR buffer
 ----------
