@@ -83,6 +83,35 @@ def table_sets(frames):
     return sets
 
 
+def add_channel_mu(folder, jobs):
+    sets = frame_sets(0, 0) + table_sets(0)
+    tasks = []
+    for path in sorted(folder.glob("*.npz")):
+        z = np.load(path)
+        if "channel_mu6" in z.files:
+            continue
+        tasks.append(path)
+    with Pool(jobs) as pool:
+        pool.map(channel_mu_task, tasks)
+
+
+def channel_mu_task(path):
+    z = dict(np.load(path))
+    name = path.stem
+    frames = z["found"].shape[0]
+    kind, level, a = z["kind"].item(), z["level"].item(), z["a"].item()
+    snr = z["snr"].item() if kind == "signal" else None
+    mu, mu6 = [], []
+    for chunk in range(0, frames, CHUNK):
+        q, _, _ = chunk_frames(name, kind, level, a, snr, z["sigma"].item(), z["scale"].item(),
+                               z["rntis"].item(), chunk, min(CHUNK, frames - chunk))
+        mu.append(channel_mu(q, level))
+        mu6.append(channel_mu(q, level, 6))
+    z["channel_mu"] = np.concatenate(mu)
+    z["channel_mu6"] = np.concatenate(mu6)
+    np.savez_compressed(path, **z)
+
+
 def run_traced(binary, stem, a, level, q, rnti):
     paths = {k: stem.parent / f"{stem.name}.{k}" for k in ("in", "out", "trace")}
     bler.write_candidates(paths["in"], a, level, q, rnti)
@@ -102,8 +131,7 @@ def run_traced(binary, stem, a, level, q, rnti):
     return found, rnti_idx, payload, trace.reshape(-1, COLUMNS)
 
 
-def collect_task(task):
-    name, kind, level, a, snr, sigma, scale, count, chunk, frames, binary, work = task
+def chunk_frames(name, kind, level, a, snr, sigma, scale, count, chunk, frames):
     rng = np.random.default_rng([SEED, zlib.crc32(name.encode()), chunk])
     code = hc.code_params(a, level)
     rnti = rng.integers(1, 1 << hc.RNTI_BITS, (frames, count))
@@ -115,11 +143,22 @@ def collect_task(task):
     else:
         y = sigma * rng.standard_normal((frames, code.e))
         tx = [None] * frames
+    return bler.quantize(y, scale), rnti, tx
+
+
+# mu from the channel LLRs: sum of |e_k| over E, -32 read as -31, shifted by 7 + log2 L
+def channel_mu(q, level, shift=7):
+    return np.abs(np.maximum(q, -bler.LLR_HIGH)).sum(axis=1) >> (shift + int(math.log2(level)))
+
+
+def collect_task(task):
+    name, kind, level, a, snr, sigma, scale, count, chunk, frames, binary, work = task
+    q, rnti, tx = chunk_frames(name, kind, level, a, snr, sigma, scale, count, chunk, frames)
     found, rnti_idx, decided, trace = run_traced(binary, work / f"{name}_{chunk}", a, level,
-                                                 bler.quantize(y, scale), rnti)
+                                                 q, rnti)
     right = found & (rnti_idx == 0) & np.array([[d == t for d in row]
                                                 for row, t in zip(decided, tx)])
-    return name, chunk, found, right, trace
+    return name, chunk, found, right, trace, channel_mu(q, level)
 
 
 def collect(args):
@@ -136,9 +175,9 @@ def collect(args):
     parts = {}
     start = time.time()
     with Pool(args.jobs) as pool:
-        for done, (name, chunk, found, right, trace) in enumerate(
+        for done, (name, chunk, found, right, trace, mu) in enumerate(
                 pool.imap_unordered(collect_task, tasks), start=1):
-            parts.setdefault(name, []).append((chunk, found, right, trace))
+            parts.setdefault(name, []).append((chunk, found, right, trace, mu))
             if done % 20 == 0:
                 print(f"{done} of {len(tasks)} chunks, {(time.time() - start) / 60:.1f} min",
                       file=sys.stderr, flush=True)
@@ -149,7 +188,8 @@ def collect(args):
             sigma=sigma, scale=scale, rntis=count,
             found=np.concatenate([c[1] for c in chunks]),
             right=np.concatenate([c[2] for c in chunks]),
-            trace=np.concatenate([c[3] for c in chunks]))
+            trace=np.concatenate([c[3] for c in chunks]),
+            channel_mu=np.concatenate([c[4] for c in chunks]))
     print(f"collected {len(sets)} sets in {(time.time() - start) / 60:.1f} min")
 
 
@@ -160,7 +200,7 @@ class Traces:
         for path in sorted(p for folder in folders for p in folder.glob("*.npz")):
             z = np.load(path)
             sets.append((path.stem, {k: z[k] for k in z.files}))
-        pass_fields = {k: [] for k in ("set", "list8", "k", "n", "mu", "level", "signal", "right",
+        pass_fields = {k: [] for k in ("set", "list8", "k", "n", "mu", "channel_mu", "channel_mu6", "level", "signal", "right",
                                        "right8", "crc", "found")}
         row_fields = {k: [] for k in ("leaf", "info", "metric", "leaves", "frozen", "abs", "min", "crc")}
         self.names = []
@@ -185,6 +225,8 @@ class Traces:
             pass_fields["k"].append(trace[start, 3])
             pass_fields["n"].append(trace[start, 2])
             pass_fields["mu"].append(trace[start, 4])
+            pass_fields["channel_mu"].append(np.repeat(z["channel_mu"], 2))
+            pass_fields["channel_mu6"].append(np.repeat(z["channel_mu6"], 2))
             pass_fields["level"].append(np.full(passes, z["level"].item()))
             pass_fields["signal"].append(np.full(passes, z["kind"].item() == "signal"))
             pass_fields["right"].append(z["right"].reshape(-1))
@@ -234,6 +276,8 @@ OPTIONS = {
     "d(b)": ("frozen", True),
     "d(c)": ("abs", True),
     "d(c-min)": ("min", True),
+    "d(c) channel mu": ("abs", "channel"),
+    "d(c) channel mu6": ("abs", "channel6"),
 }
 FAMILIES = ("dnoise", "jnoise", "anoise")
 FAMILY_TEXT = {"dnoise": "noise at the level's BLER-point scale (make bler)",
@@ -274,7 +318,8 @@ class View:
         value = t.row_abs if feature == "abs" else getattr(t, "row_" + feature)
         cum = np.cumsum(value[rows], dtype=np.float64)
         cum -= np.repeat(np.r_[0.0, cum][self.starts], self.lengths)
-        mu = np.repeat(np.maximum(t.mu[self.index], 1).astype(np.float64) / 8.0, self.lengths)
+        source = {"channel": t.channel_mu, "channel6": t.channel_mu6}.get(scaled, t.mu)
+        mu = np.repeat(np.maximum(source[self.index], 1).astype(np.float64) / 8.0, self.lengths)
         # offsets in metric units at mu 8, counts scaled the same way
         self.base = mu if scaled else np.ones_like(mu)
         self.cum = cum * mu if scaled and feature in ("leaves", "frozen") else cum
@@ -606,11 +651,73 @@ def table(t, args):
     return rows
 
 
+# Es/N0 from which the defaults keep every DCI, 2 dB above each level's BLER point on the grid
+THRESHOLDS = {1: 5.0, 2: 2.0, 4: -2.0, 8: -4.0, 16: -8.0}
+
+
+def word_fields(offset, slope, rerun=None):
+    fields = (min(max(round(32 * offset), 0), 0xFFFF), min(max(round(256 * slope), 0), 0xFF))
+    if rerun is None:
+        return fields
+    return fields + (min(max(round(rerun * 32 / 64), 0), 0xFF),)
+
+
+# defaults and the table row below each level's threshold, with quantized fields replayed
+def final(t, option):
+    words = {"defaults": {}, "table": {}}
+    reruns = {"defaults": {}, "table": {}}
+    for level in hc.LEVELS:
+        signal = [(i, t.meta[i]["snr"]) for i in range(len(t.names))
+                  if t.meta[i]["kind"] == "signal" and t.meta[i]["level"] == level]
+        for name, bottom in (("defaults", THRESHOLDS[level]), ("table", -np.inf)):
+            allow = tenth_of_errors(t, [t.names[i] for i, snr in signal if snr >= bottom])
+            study = Study(t, allow)
+            row = {(g, s): study.best_word(option, level, s) if g == level else (1e9, 0.0)
+                   for g in hc.LEVELS for s in (0, 1)}
+            rerun = study.best_reruns(option, row, same_slope=True, levels=[level])
+            words[name][level, 0], words[name][level, 1] = row[level, 0], row[level, 1]
+            reruns[name][level] = rerun[level]
+    study = Study(t, {})
+    for name in ("defaults", "table"):
+        fields = {}
+        quantized, rerun_q = {}, {}
+        for level in hc.LEVELS:
+            two = word_fields(*words[name][level, 0], reruns[name][level][0])
+            eight = word_fields(*words[name][level, 1])
+            fields[level] = (two, eight)
+            quantized[level, 0] = (two[0] / 32, two[1] / 256)
+            quantized[level, 1] = (eight[0] / 32, eight[1] / 256)
+            rerun_q[level] = (two[2] * 64 / 32, two[1] / 256)
+        print(f"{name}: fields list 2 (O, S, Or/64), list 8 (O, S): " + "; ".join(
+            f"{level}: {fields[level][0]} {fields[level][1]}" for level in hc.LEVELS))
+        frame = study.judge(option, quantized, rerun_q)
+        print(report(option, quantized, rerun_q, study.summary(frame)), flush=True)
+        mix = {16: 4, 8: 6, 4: 8, 2: 12, 1: 18}
+        for mode in ("adaptive", "list8"):
+            total, count = 0.0, 0.0
+            for level, cands in mix.items():
+                sel = frame["name"] == f"anoise_{level}_39_3"
+                k = frame["k"][sel]
+                a8 = frame["aborted8"][sel]
+                if mode == "adaptive":
+                    a2, r = frame["aborted2"][sel], frame["rerun"][sel]
+                    depth = (frame["depth2"][sel] / k * a2).sum() + \
+                        (frame["depth8"][sel] / k * (r & a8)).sum()
+                    n = a2.sum() + (r & a8).sum()
+                else:
+                    depth, n = (frame["depth8"][sel] / k * a8).sum(), a8.sum()
+                total += cands * depth / sel.sum()
+                count += cands * n / sel.sum()
+            print(f"  abort_depth job mix, {mode}: {100 * total / count:.1f}%")
+
+
 def evaluate(args):
     t = Traces([args.out] + ([args.table_out] if args.table_out.exists() else []))
     print(f"{t.list8.size} passes, {t.row_info.size} check points")
     if args.scenarios == "table":
         return table(t, args)
+    if args.scenarios == "final":
+        return final(t, args.options.split(",")[0])
     at_points = [n for n in t.names if n.startswith("design_") or
                  (n.startswith("bler_") and n.endswith("_0"))]
     job = [n for n in t.names if n.startswith("job_")]
@@ -632,7 +739,7 @@ def evaluate(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("step", choices=("collect", "evaluate"))
+    parser.add_argument("step", choices=("collect", "channel-mu", "evaluate"))
     parser.add_argument("--out", default=bler.ROOT / "build" / "line_study", type=Path)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--frames", type=int, default=4000)
@@ -646,6 +753,9 @@ def main():
     args = parser.parse_args()
     if args.step == "collect":
         collect(args)
+    elif args.step == "channel-mu":
+        for folder in (args.out, args.table_out):
+            add_channel_mu(folder, args.jobs)
     else:
         evaluate(args)
 
