@@ -77,6 +77,7 @@ module tb_bler;
       logic [5:0] e_llr[$];
       logic signed [7:0] d[NMAX];
       pass_result_t pass[2];
+      int mu;
 
       got = $fscanf(
           in_fd,
@@ -112,11 +113,12 @@ module tb_bler;
         e_llr.push_back(LLR_IN_W'(int'(text.getc(k)) - int'(LLR_CHAR_BASE) - LLR_OFFSET));
       end
       ref_recover(code, e_llr, d);
+      mu = ref_channel_mu(level, e_llr);
 
       // list 2 and list 8 on their own lines, the adaptive list is put together from the two
       for (int size = 0; size < 2; size++) begin
         pass[size] = ref_decode_pass(code, d, size == 1, rnti_count, rnti, line[size][level_idx],
-                                     nodes != 0);
+                                     nodes != 0, mu);
       end
 
       $fwrite(out_fd, "%0d", frame);
@@ -132,8 +134,14 @@ module tb_bler;
     if (in_fd != 0) $fclose(in_fd);
     if (out_fd != 0) $fclose(out_fd);
     if (ref_trace_fd != 0) $fclose(ref_trace_fd);
-    if (failed == 0)
+    if (failed == 0) begin
+      $write("LINE_DEFAULTS");
+      for (int size = 0; size < 2; size++) begin
+        for (int level = 0; level < LEVELS; level++) $write(" %h", LINE_DEFAULTS[size][level]);
+      end
+      $write("\n");
       $display("TEST bler PASS: %0d frames, DETECT_MARGIN %0d", frames, DETECT_MARGIN);
+    end
     $finish;
   end
 

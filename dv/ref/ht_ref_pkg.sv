@@ -264,13 +264,42 @@ package ht_ref_pkg;
     return r;
   endfunction
 
-  // 256 M > 256 o + i s, kept in 32 bits because the right side needs 26
-  function automatic bit ref_line_exceeded(line_t line, logic [15:0] metric, int leaves);
-    logic [31:0] lhs;
-    logic [31:0] rhs;
-    lhs = {8'd0, metric, 8'd0};
-    rhs = {8'd0, line.offset, 8'd0} + 32'(leaves) * {16'd0, line.slope};
-    return lhs > rhs;
+  // Fields of the metric line word, decoded from its 32 bits so that the model does not depend on
+  // the field names of line_t. The constants are those of the interface specification.
+  localparam int REF_MU_SHIFT = 6;
+  localparam int REF_RERUN_UNIT = 64;
+  localparam logic [15:0] REF_LINE_OPEN = 16'hFFFF;
+
+  function automatic int ref_line_offset(line_t line);
+    logic [31:0] word = 32'(line);
+    return int'(word[31:16]);
+  endfunction
+
+  function automatic int ref_line_rerun(line_t line);
+    logic [31:0] word = 32'(line);
+    return REF_RERUN_UNIT * int'(word[15:8]);
+  endfunction
+
+  function automatic int ref_line_slope(line_t line);
+    logic [31:0] word = 32'(line);
+    return int'(word[7:0]);
+  endfunction
+
+  function automatic bit ref_line_open(line_t line);
+    logic [31:0] word = 32'(line);
+    return word[31:16] == REF_LINE_OPEN;
+  endfunction
+
+  // channel magnitude of a candidate from its E channel LLRs as read
+  function automatic int ref_channel_mu(int level, logic [5:0] e_llr[$]);
+    int sum = 0;
+    int shift = REF_MU_SHIFT;
+    for (int l = level; l > 1; l = l / 2) shift++;
+    foreach (e_llr[k]) begin
+      int value = ref_raw_llr(e_llr[k]);
+      sum += (value < 0) ? -value : value;
+    end
+    return sum >> shift;
   endfunction
 
   // decoding events over every pass since ref_cover_clear, by list size
@@ -454,8 +483,8 @@ package ht_ref_pkg;
   endfunction
 
   // Trace of every check point to this file when nonzero, for the line study of dv/bler. It
-  // changes no result. Lines: 0 list8 N K mu; 1 leaves info M pm0 frozen abs min crc width;
-  // 2 found crc_abort line_abort in_line depth metric.
+  // changes no result. Lines: 0 list8 N K mu_recovered sum mu; 1 leaves info M pm0 frozen abs min
+  // crc width; 2 found crc_abort line_abort in_line depth metric.
   int ref_trace_fd = 0;
 
   function automatic void ref_trace_end(int trace_fd, pass_result_t result);
@@ -466,7 +495,7 @@ package ht_ref_pkg;
 
   function automatic pass_result_t ref_pass_core(code_t code, logic signed [7:0] d[NMAX], bit list8,
                                                  int rnti_count, logic [15:0] rnti[4], line_t line,
-                                                 bit nodes, int trace_fd,
+                                                 int mu, bit nodes, int trace_fd,
                                                  output int unsigned events[COV_EVENTS]);
     // one copy for all callers, since Verilator inlines a function at every call by default
     /*verilator no_inline_task*/
@@ -484,6 +513,11 @@ package ht_ref_pkg;
     ref_lane_t lanes[LIST];
     int info;
     int leaf;
+    bit line_open;
+    longint line_start;
+    longint rerun_start;
+    longint rise;
+    int slope;
 
     result = '0;
     for (int v = 0; v < COV_EVENTS; v++) events[v] = 0;
@@ -508,9 +542,16 @@ package ht_ref_pkg;
     if (trace_fd != 0) begin
       int magnitude_sum = 0;
       for (int i = 0; i < size; i++) magnitude_sum += ref_magnitude(d[i]);
-      $fwrite(trace_fd, "0 %0d %0d %0d %0d %0d 0 0 0 0\n", list8, size, k_total,
-              magnitude_sum >> n_log, magnitude_sum);
+      $fwrite(trace_fd, "0 %0d %0d %0d %0d %0d %0d 0 0 0\n", list8, size, k_total,
+              magnitude_sum >> n_log, magnitude_sum, mu);
     end
+
+    // line and rerun line from their offsets at mu, raised together by S F at every check
+    line_open = ref_line_open(line);
+    line_start = longint'(ref_line_offset(line)) * longint'(mu);
+    rerun_start = longint'(ref_line_rerun(line)) * longint'(mu);
+    slope = ref_line_slope(line);
+    rise = 0;
 
     info = 0;
     leaf = 0;
@@ -525,8 +566,8 @@ package ht_ref_pkg;
       bit tie;
       bit crc_abort;
       logic [15:0] best_pm;
-      int trace_frozen;
-      int trace_abs;
+      int frozen_count;
+      int feature;
       int trace_min;
 
       // first qualifying node on the way down that starts at this leaf
@@ -552,10 +593,10 @@ package ht_ref_pkg;
       end
 
       // frozen leaves of this leaf or node and the lane-0 magnitudes they see
-      trace_frozen = 0;
-      trace_abs = 0;
+      frozen_count = 0;
+      feature = 0;
       trace_min = 0;
-      if (trace_fd != 0) begin
+      begin
         int negative = 0;
         int positive = 0;
         for (int i = 0; i < width; i++) begin
@@ -564,23 +605,23 @@ package ht_ref_pkg;
         end
         case (kind)
           NODE_RATE0: begin
-            trace_frozen = width;
-            trace_abs = negative + positive;
+            frozen_count = width;
+            feature = negative + positive;
             trace_min = negative + positive;
           end
           NODE_REP: begin
-            trace_frozen = width - 1;
+            frozen_count = width - 1;
             if (width > 1) begin
-              trace_abs = negative + positive;
+              feature = negative + positive;
               trace_min = (negative < positive) ? negative : positive;
             end
           end
           NODE_SPC: begin
             int q[NODE_BITS_MAX];
             ref_rank(lanes[0], s, q);
-            trace_frozen = 1;
-            trace_abs = ref_magnitude(lanes[0].alpha[width+q[0]]);
-            trace_min = trace_abs;
+            frozen_count = 1;
+            feature = ref_magnitude(lanes[0].alpha[width+q[0]]);
+            trace_min = feature;
           end
           default: ;
         endcase
@@ -732,10 +773,12 @@ package ht_ref_pkg;
       for (int lane = 0; lane < LIST; lane++) begin
         if (lanes[lane].held && lanes[lane].pm < best_pm) best_pm = lanes[lane].pm;
       end
-      result.in_line = !ref_line_exceeded(line, best_pm, leaf);
+      // in_line carries the rerun test, which an open word always passes
+      rise += longint'(slope) * longint'(feature);
+      result.in_line = line_open || 256 * longint'(best_pm) <= rerun_start + rise;
       if (trace_fd != 0)
         $fwrite(trace_fd, "1 %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", leaf, info, best_pm,
-                lanes[0].pm, trace_frozen, trace_abs, trace_min, crc_abort, width);
+                lanes[0].pm, frozen_count, feature, trace_min, crc_abort, width);
 
       // crc abort ahead of the line
       if (crc_abort) begin
@@ -746,7 +789,7 @@ package ht_ref_pkg;
         ref_trace_end(trace_fd, result);
         return result;
       end
-      if (!result.in_line) begin
+      if (!line_open && 256 * longint'(best_pm) > line_start + rise) begin
         events[COV_LINE_ABORT]++;
         result.line_abort = 1'b1;
         result.metric = best_pm;
@@ -815,12 +858,15 @@ package ht_ref_pkg;
     end
   endfunction
 
+  // mu may be left out only with an open line, which never reads it
   function automatic pass_result_t ref_decode_pass(
       code_t code, logic signed [7:0] d[NMAX], bit list8, int rnti_count, logic [15:0] rnti[4],
-      input line_t line = ht_pkg::LINE_DEFAULT, input bit nodes = 1'b1);
+      input line_t line = ht_pkg::LINE_DEFAULT, input bit nodes = 1'b1, input int mu = -1);
     pass_result_t result;
     int unsigned  events [COV_EVENTS];
-    result = ref_pass_core(code, d, list8, rnti_count, rnti, line, nodes, ref_trace_fd, events);
+    if (mu < 0 && !ref_line_open(line)) $fatal(1, "ref_decode_pass: line %h without mu", line);
+    result = ref_pass_core(code, d, list8, rnti_count, rnti, line, (mu < 0) ? 0 : mu, nodes,
+                           ref_trace_fd, events);
     for (int v = 0; v < COV_EVENTS; v++) ref_cover[list8][v] += events[v];
     return result;
   endfunction
@@ -840,7 +886,7 @@ package ht_ref_pkg;
   endfunction
 
   // With the adaptive list a candidate is decoded at list size 2 first and again at list size 8
-  // when that pass did not find it, did not cross its line, and ended with its metric in line.
+  // when that pass did not find it, did not cross its line, and passed the rerun test.
   function automatic void ref_decode_job(ref_job_t job, logic [5:0] llr[$], bit cce_error[256],
                                          ref record_t rec[$], input bit adaptive_en);
     int count = (job.cand_count > CAND_MAX) ? CAND_MAX : job.cand_count;
@@ -867,26 +913,28 @@ package ht_ref_pkg;
           logic [5:0] e_llr[$];
           logic signed [7:0] d[NMAX];
           pass_result_t pass;
+          int mu;
           e_llr.delete();
           for (int i = first * CCE_LLRS; i < (first + level) * CCE_LLRS; i++) begin
             e_llr.push_back((i < llr.size()) ? llr[i] : 6'd0);
           end
           ref_recover(code, e_llr, d);
+          mu = ref_channel_mu(level, e_llr);
 
           if (adaptive_en) begin
             pass = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti,
-                                   ref_job_line(job, 1'b0, cand));
+                                   ref_job_line(job, 1'b0, cand), 1'b1, mu);
             ref_pass_stats(stats, pass);
             if (!pass.found && !pass.line_abort && pass.in_line) begin
               pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                                     ref_job_line(job, 1'b1, cand));
+                                     ref_job_line(job, 1'b1, cand), 1'b1, mu);
               ref_pass_stats(stats, pass);
               stats.reruns++;
               r.reran = 1'b1;
             end
           end else begin
             pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                                   ref_job_line(job, 1'b1, cand));
+                                   ref_job_line(job, 1'b1, cand), 1'b1, mu);
             ref_pass_stats(stats, pass);
           end
 

@@ -25,13 +25,15 @@ module tb_ref;
 
   typedef line_t line_table_t[2][LEVELS];
 
-  // Lines at list size 8 for levels 1 to 16, the offset and slopes of the noise_line test. They sit
-  // above the slopes that measure_lines prints for the noisy DCIs and end more than half of the
-  // noise passes before the crc does. List size 2 is never decoded.
-  localparam line_table_t CHOSEN_LINES = '{
-      '{default: LINE_DEFAULT},
-      '{32'h0040_00A0, 32'h0040_00C0, 32'h0040_0120, 32'h0040_0180, 32'h0040_01C0}
+  // Defaults of the interface specification (Metric line words), by list size and level. The
+  // package LINE_DEFAULTS must equal them, which ref_abort_depth checks.
+  localparam line_table_t SPEC_DEFAULTS = '{
+      '{32'h026E_0903, 32'h02DC_0043, 32'h083E_0F57, 32'h1DC5_0028, 32'h1FA8_0046},
+      '{32'h01F4_0007, 32'h026E_0042, 32'h1AC7_0021, 32'h1EBC_0025, 32'h20CB_0044}
   };
+
+  // mu that makes the offset count in metric units, for tests that set lines by hand
+  localparam int MU_UNIT = 256;
 
   int failures = 0;
   string first_failure = "";
@@ -59,11 +61,8 @@ module tb_ref;
     return job;
   endfunction
 
-  function automatic line_t make_line(int offset, int slope);
-    line_t line;
-    line.offset = 16'(offset);
-    line.slope  = 16'(slope);
-    return line;
+  function automatic line_t make_line(int offset, int slope, int rerun = 0);
+    return line_t'({16'(offset), 8'(rerun), 8'(slope)});
   endfunction
 
   function automatic void set_lines(ref ref_job_t job, input line_table_t lines);
@@ -463,6 +462,17 @@ module tb_ref;
     return code;
   endfunction
 
+  function automatic int cand_mu(cand_word_t cand, logic [5:0] llr[$]);
+    logic [5:0] e_llr[$];
+    int first = int'(cand.first_cce);
+    int level = int'(cand.level);
+    e_llr.delete();
+    for (int i = first * CCE_LLRS; i < (first + level) * CCE_LLRS; i++) begin
+      e_llr.push_back((i < llr.size()) ? llr[i] : 6'd0);
+    end
+    return ref_channel_mu(level, e_llr);
+  endfunction
+
   function automatic int rnti_index(ref_job_t job, logic [15:0] rnti);
     for (int r = 0; r < job.rnti_count; r++) if (job.rnti[r] == rnti) return r;
     return -1;
@@ -534,12 +544,14 @@ module tb_ref;
       code_t code;
       pass_result_t pass;
       bit reran;
+      int mu;
       check(rec[c].cand == CAND_W'(c), $sformatf("%s: record %0d candidate field", name, c));
       if (rec[c].status inside {ST_CONFIG_ERROR, ST_BUS_ERROR}) continue;
       code = cand_input(job.cand[c], llr, d);
+      mu = cand_mu(job.cand[c], llr);
       reran = 1'b0;
       pass = ref_decode_pass(code, d, !adaptive, job.rnti_count, job.rnti,
-                             ref_job_line(job, !adaptive, job.cand[c]));
+                             ref_job_line(job, !adaptive, job.cand[c]), 1'b1, mu);
       want.passes++;
       if (pass.crc_abort || pass.line_abort) begin
         want.aborts++;
@@ -548,7 +560,7 @@ module tb_ref;
       if (adaptive && !pass.found && !pass.line_abort && pass.in_line) begin
         reran = 1'b1;
         pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                               ref_job_line(job, 1'b1, job.cand[c]));
+                               ref_job_line(job, 1'b1, job.cand[c]), 1'b1, mu);
         want.passes++;
         want.reruns++;
         if (pass.crc_abort || pass.line_abort) begin
@@ -654,7 +666,7 @@ module tb_ref;
             continue;
           code = cand_input(cw, llr, d);
           pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti,
-                                 vj.job.line[1][level_index(cw.level)]);
+                                 vj.job.line[1][level_index(cw.level)], 1'b1, cand_mu(cw, llr));
           $display("%s: tx on CCE %0d level %0d A %0d to RNTI %h outside the job: %s", name,
                    vj.tx[t].first, vj.tx[t].level, vj.tx[t].a, vj.tx[t].rnti, pass_str(pass));
           outside++;
@@ -851,10 +863,34 @@ module tb_ref;
     );
   endfunction
 
+  // llr of leaf i on the all-zero path, with f and g of zero partial sums written out here
+  function automatic int zero_path_llr(logic signed [7:0] d[NMAX], int n_log, int i);
+    int v[NMAX];
+    int width = 1 << n_log;
+    for (int j = 0; j < NMAX; j++) v[j] = (j < width) ? int'(d[j]) : 0;
+    for (int b = n_log - 1; b >= 0; b--) begin
+      int half = width / 2;
+      for (int j = 0; j < half; j++) begin
+        int upper = v[j];
+        int lower = v[j+half];
+        int mag_upper = (upper < 0) ? -upper : upper;
+        int mag_lower = (lower < 0) ? -lower : lower;
+        int m = (mag_upper < mag_lower) ? mag_upper : mag_lower;
+        int sum = upper + lower;
+        if (((i >> b) & 1) == 0) v[j] = ((upper < 0) != (lower < 0)) ? -m : m;
+        else v[j] = (sum > LLR_MAX) ? LLR_MAX : (sum < -LLR_MAX) ? -LLR_MAX : sum;
+      end
+      width = half;
+    end
+    return v[0];
+  endfunction
+
   // The channel carries u with a single one on a frozen leaf. Before that leaf the all-zero path
-  // is the sent one with metric 0, and at the leaf it takes |llr| = c 2^ones(leaf). A path that
-  // left it at an earlier information leaf already carries at least as much, provided each such
-  // leaf has at least as many ones.
+  // is the sent one with metric 0, holds lane 0, and sees on each frozen leaf the llr that
+  // zero_path_llr gives. At the leaf it takes |llr| = c 2^ones(leaf). A path that left it at an
+  // earlier information leaf already carries at least as much, provided each such leaf has at
+  // least as many ones. The line there is O mu + S times the frozen magnitudes up to the leaf,
+  // the leaf's own included.
   task automatic test_line_leaf();
     code_t code;
     bit frozen[NMAX];
@@ -869,7 +905,9 @@ module tb_ref;
     bit in_payload = 1'b1;
     int magnitude = 33;
     int metric;
-    int slope_edge;
+    int rise = 0;
+    int own;
+    int boundary;
     pass_result_t expect_abort;
 
     code = ref_code(40, 2);
@@ -891,48 +929,59 @@ module tb_ref;
     for (int j = 0; j < size; j++) d[j] = ((j & leaf) == j) ? 8'(-magnitude) : 8'(magnitude);
     for (int j = size; j < NMAX; j++) d[j] = '0;
     metric = 2 * magnitude;
+    for (int i = 0; i <= leaf; i++) begin
+      int llr = zero_path_llr(d, int'(code.n_log), i);
+      if (frozen[i]) rise += (llr < 0) ? -llr : llr;
+    end
+    own = zero_path_llr(d, int'(code.n_log), leaf);
+    check(own == -metric, $sformatf("line leaf: llr %0d at the leaf", own));
     expect_abort = '0;
     expect_abort.line_abort = 1'b1;
     expect_abort.metric = 16'(metric);
     expect_abort.depth = K_W'(depth);
-    $display("line leaf: N %0d, frozen leaf %0d after %0d information leaves, metric %0d", size,
-             leaf, depth, metric);
+    $display("line leaf: N %0d, frozen leaf %0d after %0d information leaves, metric %0d, frozen magnitudes %0d",
+             size, leaf, depth, metric, rise);
 
     // the first leaf above the offset, at both list sizes
     for (int list8 = 0; list8 < 2; list8++) begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, list8[0], 1, rnti, make_line(10, 0), 1'b0);
+      pass = ref_decode_pass(code, d, list8[0], 1, rnti, make_line(10, 0), 1'b0, 1);
       check(pass == expect_abort, $sformatf(
             "line leaf, offset 10, list8 %0d: %s", list8, pass_str(pass)));
     end
+
+    // offset times mu
     begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric - 1, 0), 1'b0);
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric - 1, 0), 1'b0, MU_UNIT);
       check(pass == expect_abort, $sformatf("line leaf, offset below: %s", pass_str(pass)));
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric, 0), 1'b0);
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric, 0), 1'b0, MU_UNIT);
       check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
             "line leaf, offset equal to the metric: %s", pass_str(pass)));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(metric / 2, 0), 1'b0, 2 * MU_UNIT);
+      check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
+            "line leaf, half the offset at twice mu: %s", pass_str(pass)));
     end
 
-    // slope only, where counting leaves from 0 instead of 1 would cross at the same leaf
-    slope_edge = (256 * metric + leaf) / (leaf + 1);
-    check(leaf * slope_edge < 256 * metric,
-          "line leaf: the slope edge does not tell the leaf count apart");
-    begin
+    // slope 1, where leaving out the leaf's own magnitude would end the pass at the boundary
+    boundary = 256 * metric - rise;
+    check(boundary > 0, "line leaf: the frozen magnitudes do not fit the construction");
+    if (boundary > 0) begin
       pass_result_t pass;
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge - 1), 1'b0);
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(boundary - 1, 1), 1'b0, 1);
       check(pass == expect_abort, $sformatf(
-            "line leaf, slope %0d: %s", slope_edge - 1, pass_str(pass)));
-      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(0, slope_edge), 1'b0);
+            "line leaf, offset %0d slope 1: %s", boundary - 1, pass_str(pass)));
+      pass = ref_decode_pass(code, d, 1'b1, 1, rnti, make_line(boundary, 1), 1'b0, 1);
       check(!(pass.line_abort && int'(pass.metric) <= metric), $sformatf(
-            "line leaf, slope %0d: %s", slope_edge, pass_str(pass)));
+            "line leaf, offset %0d slope 1: %s", boundary, pass_str(pass)));
     end
   endtask
 
   // The smallest metric never falls, and lane 0 holds it after a fork, so a pass that ends on the
-  // crc peaks at its reported metric. A line at that metric cannot end it first. One just below
-  // ends it on the line at an earlier leaf, or at an earlier node, unless the metric crossed the
-  // line inside the node that aborts on the crc, where the crc abort wins.
+  // crc peaks at its reported metric. A line at that metric cannot end it first, and with the
+  // largest rerun offset it passes the rerun test. One just below ends it on the line at an
+  // earlier leaf, or at an earlier node, unless the metric crossed the line inside the node that
+  // aborts on the crc, where the crc abort wins and the rerun test at offset 0 fails.
   task automatic test_line_crc_first();
     ref_job_t job;
     logic [5:0] llr[$];
@@ -954,10 +1003,10 @@ module tb_ref;
         tested[nodes]++;
         name = $sformatf("crc first, nodes %0d, candidate %0d", nodes, c);
         at = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                             make_line(int'(pass.metric), 0), nodes[0]);
+                             make_line(int'(pass.metric), 0, 255), nodes[0], MU_UNIT);
         check(at == pass, $sformatf("%s: line at its metric gave %s", name, pass_str(at)));
         below = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti,
-                                make_line(int'(pass.metric) - 1, 0), nodes[0]);
+                                make_line(int'(pass.metric) - 1, 0), nodes[0], MU_UNIT);
         if (nodes && below.crc_abort) begin
           check(below.metric == pass.metric && below.depth == pass.depth && !below.in_line,
                 $sformatf("%s: line below its metric gave %s", name, pass_str(below)));
@@ -1022,7 +1071,7 @@ module tb_ref;
               fail + 1
           );
           plain = ref_decode_pass(code, d, 1'b1, 1, other);
-          pass = ref_decode_pass(code, d, 1'b1, 1, other, make_line(0, 0));
+          pass = ref_decode_pass(code, d, 1'b1, 1, other, make_line(0, 0), 1'b1, 0);
           tested++;
           check(pass == plain && !plain.line_abort, {
                 name, ": line at 0 gave ", pass_str(pass), ", without a line ", pass_str(plain)});
@@ -1032,8 +1081,9 @@ module tb_ref;
             check(fail == int'(code.k) - 1, {name, ": last RNTI bit not on the last leaf"});
           end
 
-          // for the record, what the chosen line makes of it
-          pass = ref_decode_pass(code, d, 1'b1, 1, other, CHOSEN_LINES[1][level_index(cand.level)]);
+          // for the record, what the default line makes of it
+          pass = ref_decode_pass(code, d, 1'b1, 1, other, SPEC_DEFAULTS[1][level_index(cand.level)],
+                                 1'b1, cand_mu(cand, llr));
           $display("other RNTI, level %0d A %0d, sent path fails at depth %0d: %s", tx.level, tx.a,
                    fail + 1, pass_str(pass));
         end
@@ -1082,7 +1132,8 @@ module tb_ref;
             code_t code;
             pass_result_t pass;
             code = cand_input(job.cand[c], llr, d);
-            pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, make_line(0, 0));
+            pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, make_line(0, 0),
+                                   1'b1, cand_mu(job.cand[c], llr));
             if (!adaptive || pass.line_abort || pass.found) begin
               check(
                   rec[c].metric == pass.metric && (rec[c].status == ST_FOUND) == pass.found &&
@@ -1104,7 +1155,7 @@ module tb_ref;
   function automatic int same_as_default(string name, ref_job_t job, logic [5:0] llr[$]);
     line_t never[3];
     int passes = 0;
-    never = '{LINE_DEFAULT, make_line(65535, 65535), make_line(0, 65535)};
+    never = '{LINE_DEFAULT, 32'hFFFF_FFFF, 32'hFFFF_00FF};
     for (int c = 0; c < job.cand_count; c++) begin
       logic signed [7:0] d[NMAX];
       code_t code;
@@ -1116,8 +1167,9 @@ module tb_ref;
         passes++;
         foreach (never[n]) begin
           pass_result_t pass;
-          pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, never[n]);
-          check(pass == plain && !pass.line_abort, $sformatf(
+          pass = ref_decode_pass(code, d, list8[0], job.rnti_count, job.rnti, never[n], 1'b1,
+                                 52 * n);
+          check(pass == plain && !pass.line_abort && pass.in_line, $sformatf(
                 "%s candidate %0d, line %h, list8 %0d: %s", name, c, never[n], list8, pass_str(pass)
                 ));
         end
@@ -1143,138 +1195,6 @@ module tb_ref;
     noise_job(job, llr, k_sum);
     passes += same_as_default("noise job", job, llr);
     $display("lines that never end a pass: %0d passes unchanged", passes);
-  endtask
-
-  function automatic bit line_ends(code_t code, logic signed [7:0] d[NMAX], ref_job_t job,
-                                   line_t line);
-    pass_result_t pass;
-    pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, line);
-    return pass.line_abort;
-  endfunction
-
-  // largest slope that still ends the pass at this offset, -1 when slope 0 does not
-  function automatic int reject_slope(code_t code, logic signed [7:0] d[NMAX], ref_job_t job,
-                                      int offset);
-    int low = 0;
-    int high = 65536;
-    if (!line_ends(code, d, job, make_line(offset, 0))) return -1;
-    while (high - low > 1) begin
-      int mid = (low + high) / 2;
-      if (line_ends(code, d, job, make_line(offset, mid))) low = mid;
-      else high = mid;
-    end
-    return low;
-  endfunction
-
-  localparam int NOISE_SEEDS = 10;
-  localparam int OFFSETS = 4;
-  localparam int OFFSET_STEPS[OFFSETS] = '{0, 32, 64, 96};
-
-  // Noise passes end on the crc, and a line can end them earlier. Per level and offset, this prints
-  // the largest slope that still ends a noise pass on the line for the lowest and the median pass,
-  // and the smallest slope that lets every DCI decoded under noise through. A line between the DCI
-  // slope and the median noise slope keeps the DCIs and cuts most noise passes short.
-  task automatic measure_lines(string path);
-    int levels[LEVELS] = '{1, 2, 4, 8, 16};
-    ref_job_t job;
-    logic [5:0] llr[$];
-    int k_sum;
-    vec_job_t jobs[$];
-    real sigmas[3] = '{0.5, 0.7, 0.9};
-
-    noise_job(job, llr, k_sum);
-    for (int g = 0; g < LEVELS; g++) begin
-      int count = 0;
-      int found = 0;
-      int depth_sum = 0;
-      int k_total = 0;
-      int slopes[OFFSETS][$];
-      string text;
-      for (int c = 0; c < CAND_MAX - 4; c++) begin
-        logic signed [7:0] d[NMAX];
-        code_t code;
-        pass_result_t pass;
-        if (int'(job.cand[c].level) != levels[g]) continue;
-        code = cand_input(job.cand[c], llr, d);
-        pass = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti);
-        count++;
-        found += int'(pass.found);
-        depth_sum += int'(pass.depth);
-        k_total += int'(code.k);
-        foreach (OFFSET_STEPS[o]) slopes[o].push_back(reject_slope(code, d, job, OFFSET_STEPS[o]));
-      end
-      text = "ended up to slope (lowest, median) at offset";
-      foreach (OFFSET_STEPS[o]) begin
-        slopes[o].sort();
-        text = {
-          text,
-          $sformatf(" %0d: %0d, %0d", OFFSET_STEPS[o], slopes[o][0], slopes[o][slopes[o].size()/2])
-        };
-      end
-      $display("noise level %0d: %0d of %0d found, crc depth %0d of %0d, %s", levels[g], found,
-               count, depth_sum, k_total, text);
-    end
-
-    if (!read_vectors(path, jobs)) begin
-      check(1'b0, $sformatf("cannot read %s", path));
-      return;
-    end
-    foreach (jobs[j]) begin
-      foreach (jobs[j].tx[t]) begin
-        tx_t tx = jobs[j].tx[t];
-        cand_word_t cand = make_cand(tx.first, tx.level, tx.a);
-        int rnti_idx = rnti_index(jobs[j].job, tx.rnti);
-        logic [A_MAX-1:0] payload;
-        line_t line;
-        if (!ref_cand_valid(cand) || rnti_idx < 0) continue;
-        line = CHOSEN_LINES[1][level_index(cand.level)];
-        payload = tx.payload & ((96'd1 << tx.a) - 96'd1);
-        foreach (sigmas[s]) begin
-          int count = 0;
-          int decoded = 0;
-          int metric_max = 0;
-          int slope_max[OFFSETS];
-          string text;
-          foreach (slope_max[o]) slope_max[o] = 0;
-          for (int seed = 1; seed <= NOISE_SEEDS; seed++) begin
-            vec_job_t vj = jobs[j];
-            logic signed [7:0] d[NMAX];
-            code_t code;
-            pass_result_t pass;
-            pass_result_t lined;
-            vj.sigma = sigmas[s];
-            vj.noise_seed = seed;
-            plant(vj, llr);
-            code = cand_input(cand, llr, d);
-            pass = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti);
-            count++;
-            if (!pass.found || pass.payload != payload || int'(pass.rnti_idx) != rnti_idx) continue;
-            decoded++;
-            lined = ref_decode_pass(code, d, 1'b1, vj.job.rnti_count, vj.job.rnti, line);
-            check(lined == pass, $sformatf(
-                  "dci on CCE %0d, sigma %.1f, seed %0d, chosen line: %s",
-                  tx.first,
-                  sigmas[s],
-                  seed,
-                  pass_str(
-                      lined
-                  )
-                  ));
-            if (int'(pass.metric) > metric_max) metric_max = int'(pass.metric);
-            foreach (OFFSET_STEPS[o]) begin
-              int slope = reject_slope(code, d, vj.job, OFFSET_STEPS[o]) + 1;
-              if (slope > slope_max[o]) slope_max[o] = slope;
-            end
-          end
-          text = "passed from slope at offset";
-          foreach (OFFSET_STEPS[o]) begin
-            text = {text, $sformatf(" %0d: %0d", OFFSET_STEPS[o], slope_max[o])};
-          end
-          $display("dci level %0d A %0d sigma %.1f: %0d of %0d decoded, metric up to %0d, %s",
-                   tx.level, tx.a, sigmas[s], decoded, count, metric_max, text);
-        end
-      end
-    end
   endtask
 
   // Every noiseless DCI of the vector sets to an RNTI of its job decodes to its payload with metric
@@ -1352,8 +1272,10 @@ module tb_ref;
   endtask
 
   // Adaptive list on single-candidate jobs of the noise job: a rerun at list size 8 after a list-2
-  // pass that did not find the DCI and stayed in line, none after a line abort or a crc abort out
-  // of line, and the statistics of each job counted pass by pass.
+  // pass that did not find the DCI and passed the rerun test, none after a line abort or a failed
+  // rerun test, and the statistics of each job counted pass by pass. A rerun offset of 0 fails
+  // the test whenever the metric is positive with a zero slope, and the largest offset passes it
+  // at a large mu.
   task automatic test_adaptive();
     ref_job_t noise;
     logic [5:0] llr[$];
@@ -1361,7 +1283,8 @@ module tb_ref;
     int k_sum;
     int reruns = 0;
     int line_final = 0;
-    int out_of_line = 0;
+    int test_failed = 0;
+    int test_passed = 0;
     noise_job(noise, llr, k_sum);
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
     for (int c = 0; c < CAND_MAX - 4; c++) begin
@@ -1373,22 +1296,25 @@ module tb_ref;
       pass_result_t pass2;
       pass_result_t pass8;
       int g = int'(level_index(noise.cand[c].level));
+      int mu;
       string name = $sformatf("adaptive, candidate %0d", c);
       job = noise;
       job.cand_count = 1;
       job.cand[0] = noise.cand[c];
       code = cand_input(job.cand[0], llr, d);
+      mu = cand_mu(job.cand[0], llr);
 
-      // unwritten lines, which never end a pass
-      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, LINE_DEFAULTS[0][g]);
-      pass8 = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, LINE_DEFAULTS[1][g]);
+      // unwritten lines
+      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, LINE_DEFAULTS[0][g], 1'b1,
+                              mu);
+      pass8 = ref_decode_pass(code, d, 1'b1, job.rnti_count, job.rnti, LINE_DEFAULTS[1][g], 1'b1,
+                              mu);
       ref_decode_job(job, llr, cce_error, rec, 1'b1);
       stats = ref_last_stats();
       if (pass2.found) begin
         check(rec[0].status == ST_FOUND && !rec[0].reran && stats.passes == 1 && stats.reruns == 0,
               {name, ": found at list size 2"});
       end else if (!pass2.line_abort && pass2.in_line) begin
-        reruns++;
         check(
             rec[0].reran && rec[0].metric == pass8.metric &&
                 rec[0].aborted == (pass8.crc_abort | pass8.line_abort) &&
@@ -1398,12 +1324,15 @@ module tb_ref;
                 stats.depth == (pass2.crc_abort ? 32'(pass2.depth) : 0) +
                 ((pass8.crc_abort | pass8.line_abort) ? 32'(pass8.depth) : 0),
             {name, ": rerun at list size 8"});
+      end else begin
+        check(!rec[0].reran && stats.passes == 1 && rec[0].status == ST_NOT_FOUND,
+              {name, ": no rerun after a line abort or a failed rerun test"});
       end
 
       // a list-2 line at 0 ends the pass at the first positive metric, with no rerun
       job.line[0][g] = make_line(0, 0);
       job.line_written[0][g] = 1'b1;
-      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, make_line(0, 0));
+      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, make_line(0, 0), 1'b1, mu);
       ref_decode_job(job, llr, cce_error, rec, 1'b1);
       stats = ref_last_stats();
       if (pass2.line_abort) begin
@@ -1415,25 +1344,56 @@ module tb_ref;
             {name, ": line abort at list size 2 is final"});
       end
 
-      // a list-2 line just below the metric of a crc abort, crossed in the aborting node
-      pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, LINE_DEFAULTS[0][g]);
-      if (pass2.crc_abort && pass2.metric != '0) begin
-        job.line[0][g] = make_line(int'(pass2.metric) - 1, 0);
-        pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, job.line[0][g]);
-        ref_decode_job(job, llr, cce_error, rec, 1'b1);
-        stats = ref_last_stats();
-        if (pass2.crc_abort) begin
-          out_of_line++;
-          check(
-              !pass2.in_line && rec[0].status == ST_NOT_FOUND && rec[0].aborted &&
-                !rec[0].reran && stats.passes == 1 && stats.reruns == 0,
-              {name, ": crc abort out of line at list size 2 is final"});
+      // a line that the pass never crosses, with the rerun offset at either end of its field
+      for (int field = 0; field < 256; field += 255) begin
+        int big_mu = 65535;
+        job.line[0][g] = make_line(65534, 0, field);
+        pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, job.line[0][g], 1'b1,
+                                big_mu);
+        if (pass2.found || pass2.line_abort) continue;
+        if (field == 0 && pass2.metric != '0) begin
+          check(!pass2.in_line, {name, ": rerun offset 0 passed with a positive metric"});
+          test_failed++;
+        end
+        if (field == 255) begin
+          check(pass2.in_line, {name, ": largest rerun offset failed"});
+          test_passed++;
         end
       end
     end
-    $display("adaptive: %0d reruns, %0d final line aborts, %0d final crc aborts out of line",
-             reruns, line_final, out_of_line);
-    check(reruns > 0 && line_final > 0 && out_of_line > 0, "adaptive: a case was not reached");
+
+    // the job rule with the mu of the candidate: an open list-2 word always reruns, and a rerun
+    // offset of 0 reruns only a pass whose metric stayed 0
+    for (int c = 0; c < CAND_MAX - 4; c++) begin
+      line_t words[2] = '{LINE_DEFAULT, make_line(65534, 0, 0)};
+      foreach (words[w]) begin
+        ref_job_t job;
+        record_t rec[$];
+        logic signed [7:0] d[NMAX];
+        code_t code;
+        pass_result_t pass2;
+        int g = int'(level_index(noise.cand[c].level));
+        job = noise;
+        job.cand_count = 1;
+        job.cand[0] = noise.cand[c];
+        code = cand_input(job.cand[0], llr, d);
+        job.line[0][g] = words[w];
+        job.line_written[0][g] = 1'b1;
+        pass2 = ref_decode_pass(code, d, 1'b0, job.rnti_count, job.rnti, job.line[0][g], 1'b1,
+                                cand_mu(job.cand[0], llr));
+        ref_decode_job(job, llr, cce_error, rec, 1'b1);
+        if (pass2.found || pass2.line_abort) continue;
+        check(rec[0].reran == pass2.in_line && (w == 1 || pass2.in_line) &&
+                  (w == 0 || pass2.in_line == (pass2.metric == '0)),
+              $sformatf("adaptive, candidate %0d, word %h: rerun flag against the rerun test", c,
+                        words[w]));
+        if (rec[0].reran) reruns++;
+      end
+    end
+    $display("adaptive: %0d reruns, %0d final line aborts, %0d failed and %0d passed rerun tests",
+             reruns, line_final, test_failed, test_passed);
+    check(reruns > 0 && line_final > 0 && test_failed > 0 && test_passed > 0,
+          "adaptive: a case was not reached");
   endtask
 
   // jobs of a vector file with the coreset that the top-level channel plant builds, unwritten lines
@@ -1551,23 +1511,37 @@ module tb_ref;
   endtask
 
   // Mean depth at abort on noise, over every aborted pass of the job with its lines at their
-  // defaults, against 40% of the information bits, and no detection.
+  // defaults, against 40% of the information bits at every level and over the job, and no
+  // detection. The package defaults must be those of the interface specification.
   task automatic test_abort_depth(string path);
+    int levels[LEVELS] = '{1, 2, 4, 8, 16};
     ref_job_t jobs[$];
     ht_tb_pkg::job_c tb_jobs[$];
     bit cce_error[256];
+    for (int size = 0; size < 2; size++) begin
+      for (int g = 0; g < LEVELS; g++) begin
+        check(LINE_DEFAULTS[size][g] == SPEC_DEFAULTS[size][g], $sformatf(
+              "LINE_DEFAULTS list %0d level %0d is %h, the interface specification gives %h",
+              (size == 1) ? 8 : 2, levels[g], LINE_DEFAULTS[size][g], SPEC_DEFAULTS[size][g]));
+      end
+    end
     if (!plant_jobs(path, jobs, tb_jobs)) return;
     for (int i = 0; i < 256; i++) cce_error[i] = 1'b0;
     for (int adaptive = 0; adaptive < 2; adaptive++) begin
-      longint depth = 0;
-      longint bits = 0;
-      int aborts = 0;
+      longint depth[LEVELS + 1];
+      longint bits[LEVELS + 1];
+      int aborts[LEVELS + 1];
       int found = 0;
       int candidates = 0;
-      bit met;
+      foreach (depth[g]) begin
+        depth[g] = 0;
+        bits[g] = 0;
+        aborts[g] = 0;
+      end
       foreach (jobs[k]) begin
         record_t rec[$];
         job_stats_t stats;
+        longint job_depth = 0;
         check(tb_jobs[k].tx.size() == 0 && tb_jobs[k].sigma != 0.0, $sformatf(
               "%s job %0d is not noise only", path, k));
         ref_decode_job(jobs[k], tb_jobs[k].llr, cce_error, rec, adaptive[0]);
@@ -1578,50 +1552,50 @@ module tb_ref;
           logic signed [7:0] d[NMAX];
           code_t code;
           pass_result_t pass;
+          int g;
+          int mu;
           candidates++;
           if (rec[c].status inside {ST_FOUND, ST_DUPLICATE}) found++;
           if (!ref_cand_valid(jobs[k].cand[c])) continue;
+          g = int'(level_index(jobs[k].cand[c].level));
 
-          // information bits of every aborted pass, as the job rule runs them
+          // depth and information bits of every aborted pass, as the job rule runs them
           code = cand_input(jobs[k].cand[c], tb_jobs[k].llr, d);
-          pass = ref_decode_pass(
-              code,
-              d,
-              !adaptive[0],
-              jobs[k].rnti_count,
-              jobs[k].rnti,
-              ref_job_line(
-                  jobs[k], !adaptive[0], jobs[k].cand[c])
-          );
-          if (pass.crc_abort || pass.line_abort) bits += longint'(code.k);
-          if (adaptive && rec[c].reran) begin
-            pass = ref_decode_pass(
-                code,
-                d,
-                1'b1,
-                jobs[k].rnti_count,
-                jobs[k].rnti,
-                ref_job_line(
-                    jobs[k], 1'b1, jobs[k].cand[c])
-            );
-            if (pass.crc_abort || pass.line_abort) bits += longint'(code.k);
+          mu = cand_mu(jobs[k].cand[c], tb_jobs[k].llr);
+          for (int run = 0; run < 2; run++) begin
+            bit list8 = (run == 1) || !adaptive[0];
+            if (run == 1 && !(adaptive[0] && rec[c].reran)) break;
+            pass = ref_decode_pass(code, d, list8, jobs[k].rnti_count, jobs[k].rnti,
+                                   ref_job_line(jobs[k], list8, jobs[k].cand[c]), 1'b1, mu);
+            if (pass.crc_abort || pass.line_abort) begin
+              for (int at = 0; at < 2; at++) begin
+                int slot = (at == 1) ? LEVELS : g;
+                depth[slot] += longint'(pass.depth);
+                bits[slot] += longint'(code.k);
+                aborts[slot]++;
+              end
+              job_depth += longint'(pass.depth);
+            end
           end
         end
-        depth += longint'(stats.depth);
-        aborts += int'(stats.aborts);
+        check(longint'(stats.depth) == job_depth, $sformatf(
+              "abort depth job %0d adaptive %0d: STAT_DEPTH %0d, passes %0d", k, adaptive,
+              stats.depth, job_depth));
       end
-      met = aborts > 0 && bits > 0 && 100 * depth < 40 * bits && found == 0;
-      $display(
-          "MEASURE ref_abort_depth adaptive %0d: depth %0d of %0d information bits (%0.1f%%) over %0d aborted passes, target under 40%%, %0d of %0d candidates detected, target 0: %s",
-          adaptive, depth, bits, (bits > 0) ? 100.0 * real'(depth) / real'(bits) : 0.0, aborts,
-          found, candidates, met ? "met" : "missed");
-      check(met, $sformatf(
-            "abort depth, adaptive %0d: %0d of %0d information bits, %0d detected",
-            adaptive,
-            depth,
-            bits,
-            found
-            ));
+      for (int slot = 0; slot <= LEVELS; slot++) begin
+        bit met;
+        string which = (slot == LEVELS) ? "every level" : $sformatf("level %0d", levels[slot]);
+        met = aborts[slot] > 0 && bits[slot] > 0 && 100 * depth[slot] < 40 * bits[slot] &&
+            found == 0;
+        $display(
+            "MEASURE ref_abort_depth adaptive %0d, %s: depth %0d of %0d information bits (%0.1f%%) over %0d aborted passes, target under 40%%, %0d of %0d candidates detected, target 0: %s",
+            adaptive, which, depth[slot], bits[slot],
+            (bits[slot] > 0) ? 100.0 * real'(depth[slot]) / real'(bits[slot]) : 0.0,
+            aborts[slot], found, candidates, met ? "met" : "missed");
+        check(met, $sformatf(
+              "abort depth, adaptive %0d, %s: %0d of %0d information bits, %0d detected",
+              adaptive, which, depth[slot], bits[slot], found));
+      end
     end
   endtask
 
@@ -1659,7 +1633,7 @@ module tb_ref;
     end else if (test == "ref_crc_fail") begin
       test_vectors(fail_path, same_lines(LINE_DEFAULT), found, outside);
       check(outside > 0, $sformatf("%s: no noiseless tx to an RNTI outside the job", fail_path));
-      test_vectors(fail_path, CHOSEN_LINES, found, outside);
+      test_vectors(fail_path, SPEC_DEFAULTS, found, outside);
     end else if (test == "ref_neighbour") begin
       test_neighbour(path);
     end else if (test == "ref_abort_depth") begin
@@ -1673,15 +1647,17 @@ module tb_ref;
       test_line_other_rnti(path);
       test_line_select();
       test_line_default(path);
-      measure_lines(path);
-      test_vectors(path, CHOSEN_LINES, found, outside);
+      test_vectors(path, SPEC_DEFAULTS, found, outside);
       check(found > 0, "no noiseless tx had a candidate");
 
-      // the chosen lines must bring the noise depth under 40% of the information bits
-      test_noise(1'b1, same_lines(LINE_DEFAULT), 1'b0, depth, line_aborts, k_sum);
-      test_noise(1'b1, CHOSEN_LINES, 1'b0, line_depth, line_aborts, k_sum);
-      check(line_aborts > 0 && line_depth < depth && 10 * line_depth < 4 * k_sum, $sformatf(
-            "chosen lines: noise depth %0d of %0d, %0d without a line", line_depth, k_sum, depth));
+      // the default words must shorten the noise passes of both builds
+      for (int adaptive = 0; adaptive < 2; adaptive++) begin
+        test_noise(1'b1, same_lines(LINE_DEFAULT), adaptive[0], depth, line_aborts, k_sum);
+        test_noise(1'b1, SPEC_DEFAULTS, adaptive[0], line_depth, line_aborts, k_sum);
+        check(line_aborts > 0 && line_depth < depth, $sformatf(
+              "default words, adaptive %0d: noise depth %0d, %0d without a line", adaptive,
+              line_depth, depth));
+      end
     end else begin
       check(1'b0, "unknown test");
     end
