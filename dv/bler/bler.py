@@ -79,6 +79,19 @@ FLOATS = {
 REFERENCE = "float_exact"
 NO_LINES = "FFFF0000" * 10
 
+# Line words of the interface specification (Metric line words): the defaults, and the words in
+# force below each level's Es/N0 threshold, list size 2 then 8, levels 1 to 16.
+DEFAULT_WORDS = ((0x026E0903, 0x02DC0043, 0x083E0F57, 0x1DC50028, 0x1FA80046),
+                 (0x01F40007, 0x026E0042, 0x1AC70021, 0x1EBC0025, 0x20CB0044))
+LOW_SNR_WORDS = ((0x00CA024B, 0x031C035B, 0x0C82275B, 0x1DB3754C, 0x23AF855A),
+                 (0x01DF0025, 0x04A40045, 0x19F90039, 0x2631003B, 0x41C6003B))
+THRESHOLDS_DB = (5.0, 2.0, -2.0, -4.0, -8.0)
+
+# noise and DCIs at the SNR of the 36-candidate job, under the default words
+JOB_SIGMA = 0.5
+JOB_SCALE = 8.0
+JOB_PAYLOADS = (39, 57)
+
 # the default build runs the adaptive list, the build without it list 8 alone
 ADAPTIVE = "adaptive"
 LIST8 = "list8"
@@ -91,6 +104,16 @@ NEIGHBOUR = "_neighbour"
 
 def sigma_of(es_n0_db):
     return 10.0 ** (-es_n0_db / 20.0)
+
+
+# the ten words in force at an Es/N0, None for the defaults everywhere
+def words_at(es_n0_db=None):
+    text = ""
+    for size in range(2):
+        for g in range(len(THRESHOLDS_DB)):
+            low = es_n0_db is not None and es_n0_db < THRESHOLDS_DB[g]
+            text += f"{(LOW_SNR_WORDS if low else DEFAULT_WORDS)[size][g]:08X}"
+    return text
 
 
 class Encoder:
@@ -158,7 +181,8 @@ def run_bitexact(binary, work, a, level, q, rnti, lines=None, nodes=True):
         command.append("+NODES=0")
     run = subprocess.run(command, capture_output=True, text=True)
     passed = re.search(r"TEST bler PASS: \d+ frames, DETECT_MARGIN (\d+)", run.stdout)
-    if run.returncode != 0 or not passed:
+    defaults = re.search(r"LINE_DEFAULTS((?: [0-9a-fA-F]{8}){10})", run.stdout)
+    if run.returncode != 0 or not passed or not defaults:
         raise RuntimeError(f"{binary} failed on {cand_path}:\n{run.stdout}{run.stderr}")
     rows = [line.split() for line in result_path.read_text().splitlines()]
     if len(rows) != q.shape[0] or any(len(r) != 1 + 2 * len(PASS_FIELDS) for r in rows):
@@ -180,6 +204,7 @@ def run_bitexact(binary, work, a, level, q, rnti, lines=None, nodes=True):
         passes.append(fields)
     result = outcomes(*passes)
     result["margin"] = int(passed.group(1))
+    result["package_defaults"] = "".join(defaults.group(1).split()).upper()
     return result
 
 
@@ -248,7 +273,7 @@ def frame_task(task):
 
     counts = {}
     fixed = run_bitexact(binary, Path(work), point.a, point.level, quantize(y, point.scale),
-                         job_rnti, lines)
+                         job_rnti, lines or words_at(es_n0_db))
     tx = [hc.payload_to_int(row) for row in payload]
     for mode in MODES:
         got = fixed[mode]
@@ -273,7 +298,7 @@ def noise_task(task):
     y = qpsk_awgn(np.zeros((frames, code.e), dtype=int), point.design_db, rng, transmit=False)
     rnti = rng.integers(1, 1 << hc.RNTI_BITS, (frames, rnti_count))
     got = run_bitexact(binary, Path(work), point.a, point.level, quantize(y, point.scale),
-                       rnti, lines)
+                       rnti, lines or words_at(point.design_db))
     part = {"key": (point.level, point.a, rnti_count), "frames": frames, "k": code.k}
     for mode in MODES:
         part[mode] = {
@@ -298,7 +323,8 @@ def noiseless_task(task):
     rnti = rng.integers(1, 1 << hc.RNTI_BITS, frames)
     sent = rnti ^ (1 << np.tile(np.arange(hc.RNTI_BITS), NOISELESS_PAYLOADS))
     q = np.clip(amplitude * (1 - 2 * encoder(payload, sent)), LLR_LOW, LLR_HIGH)
-    got = run_bitexact(binary, Path(work), point.a, point.level, q, rnti[:, None], lines)
+    got = run_bitexact(binary, Path(work), point.a, point.level, q, rnti[:, None],
+                       lines or words_at())
     excess = []
     for size in got["passes"]:
         passed = ~size["crc_abort"] & ~size["line_abort"]
@@ -309,6 +335,37 @@ def noiseless_task(task):
         "found": {mode: int(got[mode]["found"].sum()) for mode in MODES},
         "excess": excess,
     }
+
+
+# Noise-only candidates and DCIs at the SNR of the 36-candidate job under the default words,
+# which hold the abort-depth target there and may lose no DCI.
+def job_noise_task(task):
+    level, a, rnti_count, chunk, frames, binary, work, lines = task
+    rng = np.random.default_rng([SEED, 38, level, a, rnti_count, chunk])
+    code = hc.code_params(a, level)
+    y = JOB_SIGMA * rng.standard_normal((frames, code.e))
+    rnti = rng.integers(1, 1 << hc.RNTI_BITS, (frames, rnti_count))
+    got = run_bitexact(binary, Path(work), a, level, quantize(y, JOB_SCALE), rnti,
+                       lines or words_at())
+    part = {"key": (level, a, rnti_count), "frames": frames, "k": code.k}
+    for mode in MODES:
+        part[mode] = {field: int(got[mode][name].sum()) for field, name in
+                      (("found", "found"), ("reruns", "rerun"), ("aborts", "aborts"),
+                       ("abort_depth", "abort_depth"))}
+    return part
+
+
+def job_signal_task(task):
+    level, a, chunk, frames, binary, work, lines = task
+    q, rnti, tx = operating_frames(level, a, 0.0, chunk, frames, JOB_SIGMA, JOB_SCALE)
+    part = {"key": (level, a), "frames": frames}
+    runs = [run_bitexact(binary, Path(work), a, level, q, rnti, text)
+            for text in (NO_LINES, lines or words_at())]
+    for mode in MODES:
+        right = [run[mode]["found"] & (run[mode]["rnti_idx"] == 0) & np.array(
+            [x == z for x, z in zip(run[mode]["payload"], tx)]) for run in runs]
+        part[mode] = {"right": int(right[0].sum()), "lost": int((right[0] & ~right[1]).sum())}
+    return part
 
 
 # Noiseless frames go through every decoder, and noisy ones through the float decoder under
@@ -330,6 +387,7 @@ def self_check(binary, out):
         y = 1.0 - 2.0 * e
         fixed = run_bitexact(binary, out / f"check_{point.name}", point.a, point.level,
                              quantize(y, point.scale), rnti)
+        package = fixed["package_defaults"]
         for mode in MODES:
             got = fixed[mode]
             if not (got["found"].all() and (got["rnti_idx"] == 1).all() and got["payload"] == tx):
@@ -358,6 +416,7 @@ def self_check(binary, out):
             if not same.all():
                 sys.exit(f"float decoder under integer rules differs from the bit-exact model at "
                          f"{point.name}, L={list_size}, frames {np.flatnonzero(~same)[:8]}")
+    return package
 
 
 # Line words at one operating point, as software writes them for a CORESET of known SNR.
@@ -572,7 +631,8 @@ def verdict(ok):
     return "met" if ok else "MISSED"
 
 
-def summarize(results, noise, noiseless, names, elapsed, quick):
+def summarize(results, noise, noiseless, job_noise, job_signal, package, names, elapsed,
+              quick):
     lines = []
     missed = []
 
@@ -633,31 +693,66 @@ def summarize(results, noise, noiseless, names, elapsed, quick):
                    "not above float", count <= floats)
         lines.append("")
 
-    lines.append("noise only, bit-exact model")
-    lines.append("  level   A  RNTIs  frames  found adaptive/list8  reruns  "
-                 "depth/K at abort adaptive/list8")
-    for key in sorted(noise):
-        part = noise[key]
-        depth = {m: part[m]["abort_depth"] / max(part[m]["aborts"], 1) / part["k"] for m in MODES}
-        lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:6d} {part['frames']:7d}  "
-                     f"{part[ADAPTIVE]['found']:9d} {part[LIST8]['found']:6d}  "
-                     f"{part[ADAPTIVE]['reruns']:6d}  {depth[ADAPTIVE]:15.3f} {depth[LIST8]:6.3f}")
+    def noise_table(title, cells):
+        lines.append(title)
+        lines.append("  level   A  RNTIs  frames  found adaptive/list8  reruns  "
+                     "depth/K at abort adaptive/list8")
+        for key in sorted(cells):
+            part = cells[key]
+            depth = {m: part[m]["abort_depth"] / max(part[m]["aborts"], 1) / part["k"]
+                     for m in MODES}
+            lines.append(f"  {key[0]:5d} {key[1]:3d} {key[2]:6d} {part['frames']:7d}  "
+                         f"{part[ADAPTIVE]['found']:9d} {part[LIST8]['found']:6d}  "
+                         f"{part[ADAPTIVE]['reruns']:6d}  {depth[ADAPTIVE]:15.3f} "
+                         f"{depth[LIST8]:6.3f}")
+        for mode in MODES:
+            frames = sum(part["frames"] for part in cells.values())
+            found = sum(part[mode]["found"] for part in cells.values())
+            figure(f"{title}, reported found, {MODE_TEXT[mode]}", f"{found} of {frames}", "none",
+                   found == 0)
+
+    def depth_lines(title, cells, judged):
+        for mode in MODES:
+            for level in [*hc.LEVELS, None]:
+                parts = [p for key, p in cells.items() if level is None or key[0] == level]
+                if not parts:
+                    continue
+                aborts = sum(p[mode]["aborts"] for p in parts)
+                depth = sum(p[mode]["abort_depth"] / p["k"] for p in parts) / max(aborts, 1)
+                name = (f"mean depth at abort, {title}, "
+                        f"{'every level' if level is None else f'level {level}'}, "
+                        f"{MODE_TEXT[mode]}")
+                result = f"{100 * depth:.1f}% of the information bits over {aborts} aborted passes"
+                if judged:
+                    figure(name, result, f"under {100 * TARGET_DEPTH:.0f}%",
+                           aborts > 0 and depth < TARGET_DEPTH)
+                else:
+                    lines.append(f"{name}: {result}, reported")
+
+    noise_table("noise-only candidates at the BLER operating points, words in force there",
+                noise)
+    depth_lines("noise at the BLER operating points", noise, judged=False)
+    lines.append("")
+    noise_table(f"noise-only candidates at the SNR of the 36-candidate job (sigma {JOB_SIGMA}, "
+                f"scale {JOB_SCALE}), default words", job_noise)
+    depth_lines("noise at the SNR of the 36-candidate job", job_noise, judged=True)
+    lines.append("")
+
+    lines.append(f"DCIs at the SNR of the 36-candidate job, found under open lines and lost to "
+                 f"the default words")
+    lines.append("  level   A  frames  found open adaptive/list8  lost adaptive/list8")
+    for key in sorted(job_signal):
+        part = job_signal[key]
+        lines.append(f"  {key[0]:5d} {key[1]:3d} {part['frames']:7d}  "
+                     f"{part[ADAPTIVE]['right']:14d} {part[LIST8]['right']:6d}  "
+                     f"{part[ADAPTIVE]['lost']:13d} {part[LIST8]['lost']:6d}")
     for mode in MODES:
-        frames = sum(part["frames"] for part in noise.values())
-        found = sum(part[mode]["found"] for part in noise.values())
-        figure(f"noise-only candidates reported found, {MODE_TEXT[mode]}",
-               f"{found} of {frames}", "none", found == 0)
-    for mode in MODES:
-        for level in hc.LEVELS:
-            parts = [p for key, p in noise.items() if key[0] == level]
-            if not parts:
-                continue
-            aborts = sum(p[mode]["aborts"] for p in parts)
-            depth = sum(p[mode]["abort_depth"] / p["k"] for p in parts) / max(aborts, 1)
-            figure(f"mean depth at abort on noise-only candidates, level {level}, "
-                   f"{MODE_TEXT[mode]}", f"{100 * depth:.1f}% of the information bits over "
-                   f"{aborts} aborted passes", f"under {100 * TARGET_DEPTH:.0f}%",
-                   aborts > 0 and depth < TARGET_DEPTH)
+        lost = sum(part[mode]["lost"] for part in job_signal.values())
+        right = sum(part[mode]["right"] for part in job_signal.values())
+        figure(f"DCIs lost to the default words at the SNR of the 36-candidate job, "
+               f"{MODE_TEXT[mode]}", f"{lost} of {right}", "none", lost == 0)
+    figure("LINE_DEFAULTS of the package against the defaults of the interface specification",
+           package, words_at(), package == words_at())
     lines.append("")
 
     lines.append("noiseless one-bit-neighbour RNTI frames, every RNTI bit")
@@ -704,7 +799,7 @@ def main():
     work = out / "work"
     work.mkdir(parents=True, exist_ok=True)
     binary = build(out)
-    self_check(binary, work)
+    package = self_check(binary, work)
 
     if args.point:
         if not args.lines:
@@ -753,11 +848,26 @@ def main():
             for amplitude in sorted({max(round(point.scale), 1), LLR_HIGH}):
                 name = f"noiseless_{level}_{a}_{amplitude}"
                 noiseless_tasks.append((point, amplitude, binary, work / name, args.lines))
+    job_noise_tasks = []
+    job_signal_tasks = []
+    for level in hc.LEVELS:
+        for a in JOB_PAYLOADS:
+            for rnti_count in NOISE_RNTI_COUNTS:
+                for index in range(max(noise_frames // 250, 1)):
+                    name = f"jobnoise_{level}_{a}_{rnti_count}_{index}"
+                    job_noise_tasks.append((level, a, rnti_count, index, min(250, noise_frames),
+                                            binary, work / name, args.lines))
+            for index in range(max(noise_frames // 250, 1)):
+                name = f"jobsignal_{level}_{a}_{index}"
+                job_signal_tasks.append((level, a, index, min(250, noise_frames), binary,
+                                         work / name, args.lines))
 
     results = {p.name: {} for p in POINTS}
     with Pool(args.jobs) as pool:
         noise_parts = pool.map_async(noise_task, noise_tasks)
         noiseless_parts = pool.map_async(noiseless_task, noiseless_tasks)
+        job_noise_parts = pool.map_async(job_noise_task, job_noise_tasks)
+        job_signal_parts = pool.map_async(job_signal_task, job_signal_tasks)
         for done, (name, snr, count, others, counts) in enumerate(
             pool.imap_unordered(frame_task, tasks), start=1
         ):
@@ -771,19 +881,27 @@ def main():
                 cell[key] = cell.get(key, 0) + value
         noise_parts = noise_parts.get()
         noiseless_parts = noiseless_parts.get()
+        job_noise_parts = job_noise_parts.get()
+        job_signal_parts = job_signal_parts.get()
 
-    noise = {}
-    for part in noise_parts:
-        total = noise.setdefault(part["key"], {"frames": 0, "k": part["k"],
-                                               **{m: {} for m in MODES}})
-        total["frames"] += part["frames"]
-        for mode in MODES:
-            for field, value in part[mode].items():
-                total[mode][field] = total[mode].get(field, 0) + value
+    def merge(parts, extra):
+        cells = {}
+        for part in parts:
+            total = cells.setdefault(part["key"], {"frames": 0, **{k: part[k] for k in extra},
+                                                   **{m: {} for m in MODES}})
+            total["frames"] += part["frames"]
+            for mode in MODES:
+                for field, value in part[mode].items():
+                    total[mode][field] = total[mode].get(field, 0) + value
+        return cells
+
+    noise = merge(noise_parts, ("k",))
+    job_noise = merge(job_noise_parts, ("k",))
+    job_signal = merge(job_signal_parts, ())
     noiseless = {part["key"]: part for part in noiseless_parts}
 
-    report, missed = summarize(results, noise, noiseless, names, time.time() - start,
-                               args.quick)
+    report, missed = summarize(results, noise, noiseless, job_noise, job_signal, package, names,
+                               time.time() - start, args.quick)
     print(report)
     (out / "bler.txt").write_text(report + "\n")
     (out / "bler.json").write_text(json.dumps(
@@ -792,6 +910,9 @@ def main():
                     for p in POINTS},
          "noise_only": [{"level": k[0], "a": k[1], "rntis": k[2], **v}
                         for k, v in sorted(noise.items())],
+         "job_noise_only": [{"level": k[0], "a": k[1], "rntis": k[2], **v}
+                            for k, v in sorted(job_noise.items())],
+         "job_dcis": [{"level": k[0], "a": k[1], **v} for k, v in sorted(job_signal.items())],
          "noiseless_neighbours": [{"level": k[0], "a": k[1], "amplitude": k[2],
                                    "frames": v["frames"], "found": v["found"],
                                    "excess": v["excess"]}
