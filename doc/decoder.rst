@@ -221,8 +221,11 @@ With ``ADAPTIVE_EN = 1`` every valid candidate is first decoded at list size 2
 with the line for list size 2.
 
 * A found pass is final.
-* A pass that ends with a line abort is final and not found.
-* A pass that ends not found at the last leaf, or with a CRC abort, is decoded
+* A pass that ends with a line abort is final and not found. This includes a
+  crossing at the check of the last leaf or node, even when a path of the list
+  has passed the CRC.
+* A pass that reaches the end at or below the line and is not found, or that
+  ends with a CRC abort, is decoded
   again at list size 8 with the line for list size 8 when it passes the rerun
   test. The record then takes the outcome of the list-8 pass and has its rerun
   flag set.

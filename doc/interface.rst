@@ -158,7 +158,7 @@ answered OKAY. Reserved bits read as zero and ignore writes.
      - ``STAT_ABORTS``
      - RO
      - 0
-     - passes ended early by the CRC or the metric line
+     - passes ended by a CRC abort or a line abort
    * - 0x04C
      - ``STAT_DEPTH``
      - RO
@@ -227,8 +227,9 @@ the first free slot after the queued jobs, so a queued or running job never
 sees a later staging write. The tail slot keeps a written flag for every word,
 cleared when the slot becomes the tail after a doorbell or reset. A word counts
 as written after any write to it, whatever its strobes. A write to a word that
-was not written since the slot became the tail starts from zero, or from
-0xFFFF0000 for a line word, so bytes with a clear strobe keep that value. A line
+was not written since the slot became the tail starts from zero, or from its
+entry of ``LINE_DEFAULTS`` for a line word, so bytes with a clear strobe keep
+that value. A line
 word that was never written takes its value from ``LINE_DEFAULTS``. While all
 four slots hold jobs, there is no tail slot, and a staging write is answered
 SLVERR and changes nothing, not even a written flag.
@@ -258,7 +259,9 @@ A line word gives the offset ``O``, the slope ``S`` and, at list size 2, the
 rerun offset ``Or`` of the metric line of one list size and level, as defined
 in *Houting-SCL decoder* (sections Metric line and Adaptive list). The line
 starts at ``O mu``, where ``mu`` is the channel magnitude of the candidate,
-and rises by ``S`` times the LLR magnitude of each frozen leaf or node. Bits
+and rises by ``S`` times the magnitude ``F`` of each frozen leaf, rate-0,
+repetition or SPC node that the pass decodes (``F`` is defined in the decoder
+specification). Bits
 [15:8] of a list-8 word are stored as written and never used. A word whose
 ``O`` is 0xFFFF never ends a pass and, at list size 2, always passes the rerun
 test, so 0xFFFF0000 turns the metric test off.
@@ -290,8 +293,9 @@ its reference model share.
      - ``mu`` is the sum of ``|e_k|`` over the candidate shifted right by
        ``MU_SHIFT`` + log2 ``L``
 
-The defaults keep every DCI of a level from the Es/N0 threshold of the level
-up. Below it, software that knows the Es/N0 of the CORESET writes the low-SNR
+The defaults lose at most a tenth of the block errors of open lines at each
+Es/N0 from the threshold of the level up, as measured by the replay described
+below. Below the threshold, software that knows the Es/N0 of the CORESET writes the low-SNR
 words of the level. Es/N0 is per QPSK symbol.
 
 .. list-table::
@@ -338,8 +342,9 @@ The words come from the bit-exact model on the frames of ``make bler``
 (``dv/bler/line_study.py``). Passes were traced with open lines and every
 candidate word was replayed on the traces. Each word is the offset and slope
 that end noise-only passes earliest while losing at most a tenth of the block
-errors of open lines at each Es/N0 they cover. The defaults cover the
-threshold and above, with signal frames up to 6 dB. The low-SNR words cover
+errors of open lines at each Es/N0 they cover. Signal frames carry A = 40 and
+60 at every level, and A = 39 and 57 at 5 and 6 dB. The defaults cover the
+threshold and above, with signal frames up to 6 dB, where they lost none. The low-SNR words cover
 every Es/N0 measured for the level. The rerun offset comes from the same
 replay with the slope of the list-2 word. ``make bler`` applies the words in
 force at each Es/N0 of its sweep.
@@ -377,7 +382,7 @@ order.
      - the reported pass ran at list size 8 after a pass at list size 2
    * - 4
      - abort
-     - the reported pass ended early on the CRC or the metric line
+     - the reported pass ended with a CRC abort or a line abort
    * - 7:5
      - reserved
      - zero
