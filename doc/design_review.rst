@@ -241,3 +241,113 @@ running design, its tests and its synthesis results.
        ``abort_depth_lines``, ``make bler``. ``target36`` and
        ``abort_depth_lines`` on the default build and ``abort_depth`` on both
        builds are known issues.
+
+Metric line review
+------------------
+
+The metric line that starts at the offset times the channel magnitude of the
+candidate and rises with the LLR magnitudes of the frozen leaves and nodes, and
+the rerun test of the adaptive list with its rerun offset, were reviewed the
+same way against the requirements and the decoder and interface
+specifications. The cases were worked by hand from the two specifications. No
+simulation was run for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 22
+     - A first write to a line word starts from 0xFFFF0000, while a word never
+       written takes ``LINE_DEFAULTS``. Writing only the slope byte (0x60) of
+       the list-2 level-4 word gives 0xFFFF0060 instead of the intended
+       0x083E0F60, which opens the line and passes every rerun test. Writing
+       only the offset half (0x0C82) gives S = 0 and Or = 0, so a list-2 pass
+       is rerun only at M = 0. A write with every strobe clear turns the
+       default into the open word, against the rule that a clear strobe
+       leaves its bytes unchanged.
+     - wrong result
+     - A first write to a line word starts from the ``LINE_DEFAULTS`` entry of
+       its list size and level, so bytes with a clear strobe keep the default
+       and a write with no strobe changes only the written flag.
+     - The planned test of default words after reset and written words on the
+       next job, extended with a write with no strobe, a slope-byte write and
+       an offset-half write to words never written, records checked against
+       the model (to be added as ``line_strobes``)
+   * - 23
+     - A list-2 pass that crosses the line at its last check reads two ways.
+       Level 1, A = 60 (N = 128, shortening, last node the rate-0 node of
+       leaves 112 to 127), word 0x0100FF00 (O = 256, Or = 16,320, S = 0),
+       mu = 10, so R = 2,560. M rises from 9 to 12 in the last node and
+       3,072 > 2,560. As a line abort the pass is final with the abort flag
+       and metric 12 (passes 1, aborts 1, depth 84). As a pass that ends not
+       found at the last leaf it passes the rerun test
+       (3,072 <= 163,200) and is rerun at list size 8 (passes 2, reruns 1).
+       The readings agree only when Or <= O, as in every word of the table.
+       The interface calls such a pass one that ended early.
+     - ambiguity
+     - The adaptive list states that a crossing at any check, the last one
+       included, is a line abort and final, and that the rerun test applies
+       to a pass that reaches the end at or below the line and to a CRC
+       abort. The abort flag and ``STAT_ABORTS`` say ended on the CRC or the
+       metric line, without early.
+     - ``ref.line`` with the case above, and a new top-level test
+       ``line_last`` (level-1 noise candidates with A = 60 and a list-2 word
+       with Or above O, on a seed where the model crosses at the last node)
+   * - 24
+     - The new word format reinterprets every line word that the tests and the
+       register header write. ``node_mix`` writes offset 24 and slope 288 at
+       list size 8 and level 4, now O = 24, reserved byte 1 and S = 32. Its
+       list-2 word with slope 256 is now a flat line with Or = 64 and S = 0.
+       The slopes 288, 384 and 448 of ``noise_line`` do not fit 8 bits. The
+       flat offset 64 of ``target36_lines`` moves from M = 64 to 64 mu / 256,
+       about 3.4 at mu = 13 (LLR scale 8, sigma 0.5), so its DCIs will be
+       ended. ``HT_JOB_LINE_WORD`` packs a 16-bit slope and
+       ``HT_JOB_LINE_DEFAULT`` is 0xFFFF0000.
+     - test defect
+     - The line words of ``noise_line``, ``target36_lines``,
+       ``abort_depth_lines``, ``node_mix``, ``line_words`` and
+       ``queue_depths`` are derived again in the new units. The header packs
+       offset, rerun offset and slope and gives the default of every word.
+       The known issues and rows 7 and 21, which rest on open defaults, are
+       measured and written again.
+     - The tests named, ``dv/vectors/test_regs_header.py``
+   * - 25
+     - The line depends on how the tree is split into nodes. A rate-0 node of
+       size 2 with lane-0 LLRs 10 and -4, O = 0 and S = 255 gives M = 4 and
+       F = 14, so 1,024 <= 3,570 and the pass goes on. Decoded leaf by leaf,
+       the first leaf has LLR -4 and F = 4, so 1,024 > 1,020 and the pass
+       ends. The metrics agree but the line does not, so the node decoders no
+       longer give exactly the bit-by-bit result that ``ref.selftest``
+       checks.
+     - test defect
+     - Node and bit-by-bit passes are compared with open lines only. The
+       decoder specification states that the F of a node is taken from the
+       node's own LLRs, not summed over its leaves.
+     - ``ref.selftest``, ``ref.line``
+   * - 26
+     - The interface says that the defaults keep every DCI of a level from its
+       threshold up, and also that each word may lose a tenth of the block
+       errors of open lines. It does not say which payload sizes the words
+       were measured on, while they apply to every A from 12 to 96 (the
+       signal points of ``make bler`` are A = 40 at level 4 and A = 60 at
+       level 8).
+     - documentation
+     - The claim is stated as measured, with the payload sizes, the Es/N0
+       range, the loss allowance and the make target that measured it.
+     - The planned test of a DCI at the lowest SNR of the words table that is
+       not ended, ``make bler``
+   * - 27
+     - The interface says the line rises by S times the LLR magnitude of each
+       frozen leaf or node. For a repetition node of size 2 with LLRs 9 and -5
+       the decoder gives F = 14, while the magnitude of its frozen leaf is
+       that of f(9, -5), 5. An SPC node adds only its least reliable
+       magnitude.
+     - ambiguity
+     - The interface says the line rises by S F at every leaf or node, with F
+       as defined in *Houting-SCL decoder*.
+     - ``ref.line``, ``unit.sclcore``
