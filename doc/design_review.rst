@@ -305,8 +305,8 @@ simulation was run for this review.
        list-2 word with slope 256 is now a flat line with Or = 64 and S = 0.
        The slopes 288, 384 and 448 of ``noise_line`` do not fit 8 bits. The
        flat offset 64 of ``target36_lines`` moves from M = 64 to 64 mu / 256,
-       about 3.4 at mu = 13 (LLR scale 8, sigma 0.5), so its DCIs will be
-       ended. ``HT_JOB_LINE_WORD`` packs a 16-bit slope and
+       about 3.3 at mu = 13 (LLR scale 8, sigma 0.5), so a DCI path that
+       pays one penalty above 3 is ended. ``HT_JOB_LINE_WORD`` packs a 16-bit slope and
        ``HT_JOB_LINE_DEFAULT`` is 0xFFFF0000.
      - test defect
      - The line words of ``noise_line``, ``target36_lines``,
@@ -317,19 +317,6 @@ simulation was run for this review.
        measured and written again.
      - The tests named, ``dv/vectors/test_regs_header.py``
    * - 25
-     - The line depends on how the tree is split into nodes. A rate-0 node of
-       size 2 with lane-0 LLRs 10 and -4, O = 0 and S = 255 gives M = 4 and
-       F = 14, so 1,024 <= 3,570 and the pass goes on. Decoded leaf by leaf,
-       the first leaf has LLR -4 and F = 4, so 1,024 > 1,020 and the pass
-       ends. The metrics agree but the line does not, so the node decoders no
-       longer give exactly the bit-by-bit result that ``ref.selftest``
-       checks.
-     - test defect
-     - Node and bit-by-bit passes are compared with open lines only. The
-       decoder specification states that the F of a node is taken from the
-       node's own LLRs, not summed over its leaves.
-     - ``ref.selftest``, ``ref.line``
-   * - 26
      - The interface says that the defaults keep every DCI of a level from its
        threshold up, and also that each word may lose a tenth of the block
        errors of open lines. It does not say which payload sizes the words
@@ -341,7 +328,7 @@ simulation was run for this review.
        range, the loss allowance and the make target that measured it.
      - The planned test of a DCI at the lowest SNR of the words table that is
        not ended, ``make bler``
-   * - 27
+   * - 26
      - The interface says the line rises by S times the LLR magnitude of each
        frozen leaf or node. For a repetition node of size 2 with LLRs 9 and -5
        the decoder gives F = 14, while the magnitude of its frozen leaf is
