@@ -3,11 +3,6 @@
 `else
 `define FV_QUEUE assert
 `endif
-`ifdef FV_BEATS_PROVED
-`define FV_BEAT assume
-`else
-`define FV_BEAT assert
-`endif
 
 module fv_rdm_bound
   import ht_pkg::*;
@@ -184,6 +179,7 @@ module fv_rdm_bound
   localparam int DESCS = 8;
   localparam int DESC_IDX_W = $clog2(DESCS);
   localparam int DESC_PTR_W = DESC_IDX_W + 1;
+  localparam int NBEATS_W = 7;
   localparam int GAP_MAX = 2 * RESP_MAX + 13;
 
   logic chunk_fire;
@@ -215,8 +211,8 @@ module fv_rdm_bound
     owed = '0;
     read_slot = '0;
     for (int k = 0; k < READS_MAX; k++) begin
-      read_slot = len_rd_r[BURST_IDX_W-1:0] + BURST_IDX_W'(k);
-      if (READS_W'(k) < reads_r) owed += T_W'(len_r[read_slot]) + 1'b1;
+      read_slot = BURST_IDX_W'(k) - len_rd_r[BURST_IDX_W-1:0];
+      if (READS_W'(read_slot) < reads_r) owed += T_W'(len_r[k]) + 1'b1;
     end
     owed -= T_W'(beat_r);
   end
@@ -281,8 +277,7 @@ module fv_rdm_bound
     else rest = to_emit + T_W'(CHUNK_WAIT_MAX + 1);
   end
 
-  // lemmas of the queues, then of the realigner's request against the beats owed and the
-  // address stage, each proved before it is assumed
+  // lemmas of the queues, proved alone and then assumed by every other task
   logic [DESC_IDX_W-1:0] rl_slot;
   logic [DESC_PTR_W-1:0] ar_ahead;
   logic [DESC_PTR_W-1:0] wr_ahead;
@@ -292,19 +287,6 @@ module fv_rdm_bound
   logic [T_W-1:0] req_beats;
   logic [DESC_IDX_W-1:0] desc_slot;
   logic [DESC_PTR_W-1:0] in_pipe;
-  logic [T_W-1:0] loaded;
-  logic [DESC_IDX_W-1:0] later_slot;
-
-  // beats of the requests after the realigner's that the address stage has taken
-  always_comb begin
-    loaded = '0;
-    later_slot = '0;
-    for (int j = 0; j < DESCS; j++) begin
-      later_slot = DESC_IDX_W'(j) - rl_slot;
-      if (later_slot != '0 && DESC_PTR_W'(later_slot) < ar_ahead)
-        loaded += T_W'(u_dut.desc_beats_r[j]);
-    end
-  end
 
   assign rl_slot = u_dut.desc_rl_ptr_r[DESC_IDX_W-1:0];
   assign ar_ahead = u_dut.desc_ar_ptr_r - u_dut.desc_rl_ptr_r;
@@ -368,30 +350,140 @@ module fv_rdm_bound
   end
 
 `ifndef FV_QUEUES_ONLY
-  always_comb begin
-    if (i_rst_n) begin
-      `FV_BEAT(ar_ahead <= wr_ahead);
-      if (u_dut.rl_active_r) `FV_BEAT(ar_ahead != '0);
-      if (u_dut.ar_active_r) `FV_BEAT(ar_ahead != '0 && u_dut.rem_r != '0);
-      if (u_dut.arvalid_r) `FV_BEAT(u_dut.arlen_r < AXI_LEN_W'(BURST_MAX));
-      for (int k = 0; k < READS_MAX; k++) begin
-        if (READS_W'(k) < reads_r)
-          `FV_BEAT(len_r[len_rd_r[BURST_IDX_W-1:0]+BURST_IDX_W'(k)] < AXI_LEN_W'(BURST_MAX));
+  // lemmas of the beats owed, one fact each
+  localparam int AR_IN_QUEUE = 0;
+  localparam int RL_LOADED = 1;
+  localparam int AR_LOADED = 2;
+  localparam int AR_LEFT = 3;
+  localparam int AR_LEN = 4;
+  localparam int MEM_LEN = 5;
+  localparam int RL_CCES = 6;
+  localparam int RL_CCES_MAX = 7;
+  localparam int RL_CHUNK = 8;
+  localparam int RL_POS = 9;
+  localparam int RL_ENOUGH = 10;
+  localparam int RL_EXCESS = 11;
+  localparam int SLOT_IDLE = 12;
+  localparam int SLOT_HEAD = 13;
+  localparam int SLOT_LATER = 14;
+  localparam int SLOT_SMALL = 15;
+  localparam int HEAD_OWED = 16;
+  localparam int MEM_OWED = 17;
+  localparam int FLIGHT_OWED = 18;
+  localparam int FLIGHT_SUM = 19;
+  localparam int LEMMAS = 20;
+
+  localparam logic [LEMMAS-1:0] STAGE_LEMMAS = LEMMAS'(2 ** (RL_EXCESS + 1) - 1);
+  localparam logic [LEMMAS-1:0] SLOT_LEMMAS = LEMMAS'(2 ** (HEAD_OWED + 1) - 2 ** SLOT_IDLE);
+  localparam logic [LEMMAS-1:0] OWED_LEMMAS = LEMMAS'(2 ** MEM_OWED + 2 ** FLIGHT_OWED);
+  localparam logic [LEMMAS-1:0] SUM_LEMMAS = LEMMAS'(2 ** FLIGHT_SUM);
+`ifdef FV_PROVE
+  localparam logic [LEMMAS-1:0] PROVE = `FV_PROVE;
+`else
+  localparam logic [LEMMAS-1:0] PROVE = '0;
+`endif
+`ifdef FV_LEMMAS_PROVED
+  localparam logic [LEMMAS-1:0] HOLD = '1;
+`else
+  localparam logic [LEMMAS-1:0] HOLD = '0;
+`endif
+
+  // beats addressed and not yet taken, per request slot and in total, and beats owed by the
+  // memory, counted beat by beat
+  logic [DESCS-1:0][T_W-1:0] flight_r;
+  logic [T_W-1:0] flight_total_r;
+  logic [T_W-1:0] owed_r;
+  logic [DESC_IDX_W-1:0] ar_slot;
+  logic [T_W-1:0] flight_sum;
+
+  assign ar_slot = u_dut.desc_ar_ptr_r[DESC_IDX_W-1:0] - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+      flight_total_r <= '0;
+      owed_r <= '0;
+    end else begin
+      for (int j = 0; j < DESCS; j++) begin
+        flight_r[j] <= flight_r[j] +
+            ((u_dut.ar_issue && DESC_IDX_W'(j) == ar_slot) ? T_W'(u_dut.beats) : '0) -
+            T_W'(u_dut.r_fire && DESC_IDX_W'(j) == rl_slot);
       end
-      if (!desc_ready)
-        `FV_BEAT(!u_dut.rl_active_r && owed == '0 && offered == '0 && !u_dut.ar_active_r);
-      if (desc_ready && ar_ahead == '0) `FV_BEAT(owed == '0 && offered == '0 && !u_dut.ar_active_r);
-      if (desc_ready && ar_ahead != '0)
-        `FV_BEAT(owed + offered + (u_dut.ar_active_r ? T_W'(u_dut.rem_r) : '0) == rl_left + loaded);
+      flight_total_r <= flight_total_r + (u_dut.ar_issue ? T_W'(u_dut.beats) : '0) -
+          T_W'(u_dut.r_fire);
+      owed_r <= owed_r + (ar_fire ? T_W'(arlen) + 1'b1 : '0) - T_W'(r_fire);
+    end
+  end
+
+  always_comb begin
+    flight_sum = '0;
+    for (int j = 0; j < DESCS; j++) flight_sum += flight_r[j];
+  end
+
+  logic [LEMMAS-1:0] lemma;
+  logic [LEMMAS-1:0] lemma_r;
+  logic [BURST_IDX_W-1:0] burst_ahead;
+  logic [DESC_IDX_W-1:0] slot_ahead;
+  logic [T_W-1:0] to_come;
+
+  always_comb begin
+    lemma = '1;
+    burst_ahead = '0;
+    slot_ahead = '0;
+    to_come = '0;
+    if (i_rst_n) begin
+      lemma[AR_IN_QUEUE] = ar_ahead <= wr_ahead;
+      if (u_dut.rl_active_r) lemma[RL_LOADED] = ar_ahead != '0;
+      if (u_dut.ar_active_r) lemma[AR_LOADED] = ar_ahead != '0;
+      if (u_dut.ar_active_r) lemma[AR_LEFT] = u_dut.rem_r != '0;
+      if (u_dut.arvalid_r) lemma[AR_LEN] = u_dut.arlen_r < AXI_LEN_W'(BURST_MAX);
+      for (int k = 0; k < READS_MAX; k++) begin
+        burst_ahead = BURST_IDX_W'(k) - len_rd_r[BURST_IDX_W-1:0];
+        if (READS_W'(burst_ahead) < reads_r) lemma[MEM_LEN] &= len_r[k] < AXI_LEN_W'(BURST_MAX);
+      end
 
       if (u_dut.rl_active_r) begin
-        `FV_BEAT(
-            u_dut.rl_cces_left_r != '0 && u_dut.rl_cces_left_r <= FETCH_COUNT_W'(FETCH_CCES_MAX));
-        `FV_BEAT(
-            u_dut.rl_chunk_r < 3'(CCE_CHUNKS) && u_dut.rl_pos_r < WIN_POS_W'(WIN_BYTES + BEAT_BYTES));
-        `FV_BEAT(rl_avail >= rl_need && rl_avail < rl_need + T_W'(BEAT_BYTES));
+        lemma[RL_CCES] = u_dut.rl_cces_left_r != '0;
+        lemma[RL_CCES_MAX] = u_dut.rl_cces_left_r <= FETCH_COUNT_W'(FETCH_CCES_MAX);
+        lemma[RL_CHUNK] = u_dut.rl_chunk_r < CHUNK_IDX_W'(CCE_CHUNKS);
+        lemma[RL_POS] = u_dut.rl_pos_r < WIN_POS_W'(WIN_BYTES + BEAT_BYTES);
+        lemma[RL_ENOUGH] = rl_avail >= rl_need;
+        lemma[RL_EXCESS] = rl_avail < rl_need + T_W'(BEAT_BYTES);
       end
 
+      // beats of each request still to come: addressed, or left in the address stage
+      for (int j = 0; j < DESCS; j++) begin
+        slot_ahead = DESC_IDX_W'(j) - rl_slot;
+        to_come = flight_r[j] +
+            ((u_dut.ar_active_r && DESC_IDX_W'(j) == ar_slot) ? T_W'(u_dut.rem_r) : '0);
+        if (DESC_PTR_W'(slot_ahead) >= ar_ahead) lemma[SLOT_IDLE] &= flight_r[j] == '0;
+        else if (slot_ahead == '0) lemma[SLOT_HEAD] &= to_come == rl_left;
+        else lemma[SLOT_LATER] &= to_come == T_W'(u_dut.desc_beats_r[j]);
+        lemma[SLOT_SMALL] &= flight_r[j] < T_W'(2 ** NBEATS_W);
+      end
+      if (owed_r != '0 && u_dut.rl_active_r && u_dut.rl_beats_r != '0)
+        lemma[HEAD_OWED] = flight_r[rl_slot] != '0;
+
+      lemma[MEM_OWED] = owed_r == owed;
+      lemma[FLIGHT_OWED] = flight_total_r == owed_r + offered;
+      lemma[FLIGHT_SUM] = flight_total_r == flight_sum;
+    end
+  end
+
+  // a task proves its lemmas in a cycle in which every lemma held in the cycle before, so that
+  // together the tasks prove all of them by induction over the cycles
+  always_ff @(posedge i_clk) lemma_r <= lemma;
+
+  always_comb begin
+    if (i_rst_n) begin
+      for (int i = 0; i < LEMMAS; i++) begin
+        assume (lemma_r[i]);
+        if (PROVE[i]) begin
+          assert (lemma[i]);
+        end else if (HOLD[i]) begin
+          assume (lemma[i]);
+        end
+      end
 `ifdef FV_GAP
       if (held) assert (gap_r + rest < T_W'(GAP_MAX));
 `endif

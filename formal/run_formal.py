@@ -26,7 +26,10 @@ PACKAGES = {
 
 # name, sby file, task, package
 PROOFS = [
+    ("rdm.owed", "rdm_bound.sby", "owed", "full"),
+    ("rdm.slots", "rdm_bound.sby", "slots", "full"),
     ("rdm.beats", "rdm_bound.sby", "beats", "full"),
+    ("rdm.sum", "rdm_bound.sby", "sum", "full"),
     ("wrm.record", "wrm_bound.sby", "record", "small"),
     ("rdm.queues", "rdm_bound.sby", "queues", "full"),
     ("regs", "regs.sby", None, "full"),
