@@ -451,6 +451,94 @@ module ht_bus_rdm
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
+
+  // lemmas of the progress bound: beats of every request still to come, counted per descriptor
+  // as addressed and as owed by the memory after the address handshake
+  localparam int TALLY_W = 12;
+
+  logic [DESCS-1:0][TALLY_W-1:0] flight_r;
+  logic [TALLY_W-1:0] flight_total_r;
+  logic [TALLY_W-1:0] owed_r;
+  logic [TALLY_W-1:0] flight_sum;
+  logic [TALLY_W-1:0] offered;
+  logic [DESC_IDX_W-1:0] ar_slot;
+  logic [DESC_IDX_W-1:0] rl_slot;
+  logic [DESC_PTR_W-1:0] ar_ahead;
+  logic [TALLY_W-1:0] rl_left;
+  logic [TALLY_W-1:0] rl_need;
+  logic [TALLY_W-1:0] rl_avail;
+
+  assign ar_slot = desc_ar_ptr_r[DESC_IDX_W-1:0] - 1'b1;
+  assign rl_slot = desc_rl_ptr_r[DESC_IDX_W-1:0];
+  assign ar_ahead = desc_ar_ptr_r - desc_rl_ptr_r;
+  assign offered = arvalid_r ? TALLY_W'(arlen_r) + 1'b1 : '0;
+  assign rl_left = rl_active_r ? TALLY_W'(rl_beats_r) : TALLY_W'(desc_beats_r[rl_slot]);
+  assign rl_need = TALLY_W'(CCE_BYTES) * TALLY_W'(rl_cces_left_r) -
+      TALLY_W'(CHUNK_BYTES) * TALLY_W'(rl_chunk_r);
+  assign rl_avail = TALLY_W'(2 * BEAT_BYTES) - TALLY_W'(rl_pos_r) +
+      TALLY_W'(BEAT_BYTES) * TALLY_W'(rl_beats_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+      flight_total_r <= '0;
+      owed_r <= '0;
+    end else begin
+      for (int j = 0; j < DESCS; j++) begin
+        flight_r[j] <= flight_r[j] +
+            ((ar_issue && DESC_IDX_W'(j) == ar_slot) ? TALLY_W'(beats) : '0) -
+            TALLY_W'(r_fire && DESC_IDX_W'(j) == rl_slot);
+      end
+      flight_total_r <= flight_total_r + (ar_issue ? TALLY_W'(beats) : '0) - TALLY_W'(r_fire);
+      owed_r <= owed_r + ((o_axi_arvalid && i_axi_arready) ? TALLY_W'(o_axi_arlen) + 1'b1 : '0) -
+          TALLY_W'(r_fire);
+    end
+  end
+
+  always_comb begin
+    flight_sum = '0;
+    for (int j = 0; j < DESCS; j++) flight_sum += flight_r[j];
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rl_active_r |-> ar_ahead != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_active_r |-> ar_ahead != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_active_r |-> rem_r != '0);
+
+  // realigner: whole CCEs left, and the bytes still to come cover them by less than a beat
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rl_active_r |-> rl_cces_left_r != '0 && rl_cces_left_r <= FETCH_COUNT_W'(FETCH_CCES_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rl_active_r |-> rl_chunk_r < CHUNK_IDX_W'(CCE_CHUNKS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rl_active_r |-> rl_pos_r < WIN_POS_W'(3 * BEAT_BYTES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rl_active_r |-> rl_avail >= rl_need);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rl_active_r |-> rl_avail < rl_need + TALLY_W'(BEAT_BYTES));
+
+  // per descriptor: nothing outside the loaded ones, the realigner's beats still to come, and
+  // every later loaded descriptor whole
+  for (genvar j = 0; j < DESCS; j++) begin : g_slot
+    logic [DESC_IDX_W-1:0] ahead;
+    logic [TALLY_W-1:0] to_come;
+
+    assign ahead = DESC_IDX_W'(j) - rl_slot;
+    assign to_come = flight_r[j] +
+        ((ar_active_r && DESC_IDX_W'(j) == ar_slot) ? TALLY_W'(rem_r) : '0);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        DESC_PTR_W'(ahead) >= ar_ahead |-> flight_r[j] == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        DESC_PTR_W'(ahead) < ar_ahead && ahead == '0 |-> to_come == rl_left);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        DESC_PTR_W'(ahead) < ar_ahead && ahead != '0 |-> to_come == TALLY_W'(desc_beats_r[j]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[j] < TALLY_W'(2 ** NBEATS_W));
+  end
+
+  // the beats the memory owes are those addressed, the realigner's first
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owed_r != '0 && rl_active_r && rl_beats_r != '0 |-> flight_r[rl_slot] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_total_r == owed_r + offered);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_total_r == flight_sum);
 `endif
 
 endmodule
