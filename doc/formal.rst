@@ -99,14 +99,32 @@ Checks
      - ``ht_bus_rdm``
      - full
      - prove, k-induction
-     - 2
-     - undecided, known issue
+     - 1
+     - pass
+   * - ``rdm.slots``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 1
+     - pass
+   * - ``rdm.owed``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 1
+     - pass
+   * - ``rdm.sum``
+     - ``ht_bus_rdm``
+     - full
+     - prove, k-induction
+     - 1
+     - pass
    * - ``rdm.gap``
      - ``ht_bus_rdm``
      - full
      - prove, k-induction
      - 2
-     - pass, given ``rdm.beats``
+     - pass
    * - ``rdm.gap_reach``
      - ``ht_bus_rdm``
      - full
@@ -163,15 +181,15 @@ Checks
      - pass
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap`` and
-``wrm.record`` are proved for every trace, and ``rdm.gap`` is proved for every
-trace given the lemmas of ``rdm.beats``, which did not close (see below). The burst, order and
+violates a property. ``regs``, ``retire``, ``wrm.gap``, ``wrm.record``, the
+read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed``
+and ``rdm.sum``) and ``rdm.gap`` are proved for every trace. The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. The whole target took
-six minutes and twenty seconds with two jobs, on a machine shared with other
-builds, of which ``rdm.beats`` takes its full 240 seconds.
+146 seconds with 8 jobs (``make formal JOBS=8``), on a machine shared with other
+builds.
 
 Structure
 ---------
@@ -283,9 +301,8 @@ Job bound
 ---------
 
 The job bound of *Houting-SCL interface* is proved for the shares of
-retirement and the write master and, given lemmas that did not close, of the
-read master, each under conditions on its neighbours. The share of decoding is
-left to simulation.
+retirement, the write master and the read master, each under conditions on its
+neighbours. The share of decoding is left to simulation.
 
 ``retire`` runs ``ht_search_ret`` alone with the job tables and result gate of
 ``order`` and with no job table refilled while retirement is still on it. It
@@ -380,23 +397,113 @@ the master and of the memory. The invariants are proved first and then assumed.
 For the write master ``wrm.gap`` proves them together with its response bound,
 and ``wrm.record`` assumes them. A single induction over all of them took more
 than six minutes. For the read master ``rdm.queues`` proves those of the
-descriptor queue, the fetch pipeline and the memory counters, ``rdm.beats``
+descriptor queue, the fetch pipeline and the memory counters, four more proofs
 those that tie the realigner's request to the beats owed and to the address
-stage, assuming the first, and ``rdm.gap`` assumes both.
+stage, and ``rdm.gap`` assumes all of them.
 
-``rdm.beats`` does not finish. It ran out of its 240 seconds in ``make
-formal`` and did not finish in 8 minutes alone, with bitwuzla at induction
-lengths 1 and 2, on the shared machine. It is listed in
-``dv/tests/known_issues.txt``, so ``make formal`` reports it and still passes.
-An earlier form of the same lemmas, proved in one run together with those of
-``rdm.queues``, passed in 253 seconds. The chunk bound of ``rdm.gap`` therefore
-rests on lemmas that the target does not prove again. A single induction over
-all invariants and the chunk bound did not finish in 12 minutes.
+The read-master lemmas after those of the queues are single facts, listed
+below. The harness counts, for each descriptor slot, the beats that the address
+stage has issued and the realigner has not yet taken, the same beats in total,
+and the beats that the memory owes from each address handshake on. Each proof
+asserts its lemmas in a cycle in which every lemma held in the cycle before,
+which it assumes through a registered copy of all lemmas, and in which the
+queue lemmas hold. No lemma is checked in reset, so the four proofs together
+show all of them in every cycle by induction over the cycles. Each runs at
+induction length 1, and ``rdm.gap`` and ``rdm.gap_reach`` assume all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Statement
+     - Check
+   * - ``AR_IN_QUEUE``
+     - the address stage has loaded no descriptor past the last one written
+     - ``rdm.beats``
+   * - ``RL_LOADED``
+     - while the realigner is busy, the address stage has loaded its
+       descriptor
+     - ``rdm.beats``
+   * - ``AR_LOADED``
+     - while the address stage is busy, its descriptor is the realigner's or a
+       later one
+     - ``rdm.beats``
+   * - ``AR_LEFT``
+     - while the address stage is busy, it has beats left to issue
+     - ``rdm.beats``
+   * - ``AR_LEN``
+     - an offered burst has at most 16 beats
+     - ``rdm.beats``
+   * - ``MEM_LEN``
+     - every burst held by the memory has at most 16 beats
+     - ``rdm.beats``
+   * - ``RL_CCES``
+     - a busy realigner has at least one CCE left
+     - ``rdm.beats``
+   * - ``RL_CCES_MAX``
+     - a busy realigner has at most 16 CCEs left
+     - ``rdm.beats``
+   * - ``RL_CHUNK``
+     - the chunk index of a busy realigner is below 7
+     - ``rdm.beats``
+   * - ``RL_POS``
+     - the window position of a busy realigner is below 48
+     - ``rdm.beats``
+   * - ``RL_ENOUGH``
+     - the bytes of a busy realigner, in its window and still to come, cover
+       the rest of its request
+     - ``rdm.beats``
+   * - ``RL_EXCESS``
+     - they exceed the rest of its request by less than one beat
+     - ``rdm.beats``
+   * - ``SLOT_IDLE``
+     - a slot outside the descriptors loaded by the address stage and not
+       finished by the realigner counts no beat
+     - ``rdm.slots``
+   * - ``SLOT_HEAD``
+     - the beats of the realigner's descriptor issued and not taken, plus those
+       the address stage has left, equal the beats the realigner waits for
+     - ``rdm.slots``
+   * - ``SLOT_LATER``
+     - for every later loaded descriptor they equal its length in beats
+     - ``rdm.slots``
+   * - ``SLOT_SMALL``
+     - no slot counts more than 127 beats
+     - ``rdm.slots``
+   * - ``HEAD_OWED``
+     - while the memory owes beats and the realigner waits for one, the
+       realigner's slot counts at least one
+     - ``rdm.slots``
+   * - ``MEM_OWED``
+     - the beats the memory owes, counted beat by beat, equal their sum over
+       the bursts it holds
+     - ``rdm.owed``
+   * - ``FLIGHT_OWED``
+     - the beats issued and not taken equal those owed plus the burst offered
+     - ``rdm.owed``
+   * - ``FLIGHT_SUM``
+     - the beats issued and not taken equal the sum of the slot counts
+     - ``rdm.sum``
+
+The read-master proofs run at full size, with eight descriptors, four bursts in
+flight, requests of up to 16 CCEs and 40-bit addresses. ``rdm.sum`` runs on
+boolector and the other proofs on bitwuzla. In the run of ``make formal`` with
+8 jobs ``rdm.beats`` took 16 seconds, ``rdm.slots`` 48, ``rdm.owed`` 83,
+``rdm.sum`` 10, ``rdm.queues`` 10 and ``rdm.gap`` 16, against a limit of 240
+seconds each. An earlier form of these lemmas summed the lengths of the later
+loaded descriptors over a window that moves with the pointers. Its induction
+step did not finish in the 240 seconds, nor in 8 minutes alone. The slot counts
+make each step change one or two terms at known slots. Bitwuzla did not close
+the step of ``FLIGHT_SUM`` in 200 seconds, which boolector closes in a few.
 
 ``rdm.gap`` fails its induction when the bound is lowered to 138 cycles, and
 ``wrm.gap_reach`` and ``rdm.gap_reach`` show responses and chunks that come 24
-cycles or more after the previous one. The invariants are lemmas of the
-harnesses and have no assertion of their own in the RTL.
+cycles or more after the previous one. ``rdm.gap_reach`` assumes the
+read-master lemmas, so they exclude no such trace. Every lemma of the table
+but ``MEM_LEN`` and ``MEM_OWED``, which concern the memory model, also runs as
+an assertion at the end of ``ht_bus_rdm``, which keeps its own slot counts and
+counts the beats owed at its port. Of the queue lemmas only those on the
+descriptor pointers have RTL copies, and the write-master invariants have none.
 
 The bounds of ``wrm.gap``, ``wrm.record`` and ``rdm.gap`` and the job done
 after the last response also run as assertions at the end of ``ht_bus_wrm`` and
