@@ -407,7 +407,10 @@ module ht_bus_queue
 
   // header fields as their words return
   always_ff @(posedge i_clk) begin
-    if (start) hdr_r.cand_count <= slot_count_r[next_slot];
+    if (start) begin
+      hdr_r.cand_count <= slot_count_r[next_slot];
+      hdr_r.rerun <= RERUN_DEFAULTS;
+    end
 
     if (ld_data_r) begin
       unique case (ld_data_word_r)

@@ -178,6 +178,9 @@ package ht_pkg;
   // by list size (0 for 2, 1 for 8) and level, left open because noise metrics stay below a DCI's
   localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = {2 * LEVELS{line_t'(LINE_DEFAULT)}};
 
+  // rerun test of a list-2 pass by level
+  localparam line_t [LEVELS-1:0] RERUN_DEFAULTS = {LEVELS{line_t'(LINE_DEFAULT)}};
+
   // job header handed to the search unit at job start
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] llr_base;
@@ -185,6 +188,7 @@ package ht_pkg;
     logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t [1:0][LEVELS-1:0] line;
+    line_t [LEVELS-1:0] rerun;
   } job_hdr_t;
 
   // statistics of one job
@@ -222,6 +226,7 @@ package ht_pkg;
     logic crc_abort;
     logic line_abort;
     logic in_line;
+    logic in_rerun;
     logic [RNTI_IDX_W-1:0] rnti_idx;
     logic [PM_W-1:0] metric;
     logic [K_W-1:0] depth;
@@ -236,6 +241,8 @@ package ht_pkg;
     logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t line;
+    line_t rerun;
+    logic [LLR_W-2:0] mu;
   } pass_cfg_t;
 
   // crc24c generator without its x^24 term

@@ -125,6 +125,7 @@ module ht_sclcore
   logic sum_done;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic [NODE_SUM_W-1:0] sum_mag;
   logic [A_MAX-1:0] final_payload;
 
   // node decoded whole, described by the sequencer from its read step on
@@ -155,6 +156,7 @@ module ht_sclcore
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_beta;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_info;
   logic [NODE_BITS_W-1:0] node_bits_count;
+  logic [LLR_W-2:0] node_least_mag;
   logic bits_valid_r;
   logic [NODE_BITS_W-1:0] bits_count_r;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
@@ -177,12 +179,21 @@ module ht_sclcore
   logic [PM_W-1:0] abort_metric_r;
   logic [K_W-1:0] abort_depth_r;
 
+  // line features of lane 0 for the next check: frozen leaves and their llr magnitudes
+  logic [LLR_W-2:0] leaf_mag_r;
+  logic [PM_W-1:0] node_mag_r;
+  logic [PM_W-1:0] rep_least_r;
+  logic frozen_upd;
+  logic [NMAX_LOG-1:0] check_frozen;
+  logic [PM_W-1:0] check_mag;
+
   // metric line
   logic plain_seen_r;
   logic chk_in;
   logic line_busy;
   logic line_done_check;
   logic line_in_line;
+  logic line_in_rerun;
   logic line_go;
   logic line_hit;
   logic [PM_W-1:0] line_metric;
@@ -297,7 +308,8 @@ module ht_sclcore
   end
 
   // leaves in the next check, a frozen leaf whose update is in flight coming before any node
-  assign check_log = (node_busy_r && !(upd_valid_r && upd_check_r && !node_rate0)) ? node_log : '0;
+  assign frozen_upd = upd_valid_r && upd_check_r && !node_rate0;
+  assign check_log  = (node_busy_r && !frozen_upd) ? node_log : '0;
 
   ht_sclpath u_path (
       .i_clk         (i_clk),
@@ -335,6 +347,7 @@ module ht_sclcore
       .o_sum_end     (sum_end),
       .o_sum_neg     (sum_neg),
       .o_sum_pos     (sum_pos),
+      .o_sum_mag     (sum_mag),
       .i_copy        (copy_go),
       .i_parent      (i_upd_parent),
       .i_bit_valid   (bit_go),
@@ -406,7 +419,8 @@ module ht_sclcore
       .o_done       (node_done),
       .o_beta       (node_beta),
       .o_info       (node_info),
-      .o_info_count (node_bits_count)
+      .o_info_count (node_bits_count),
+      .o_least_mag  (node_least_mag)
   );
 
   // updates to the sorter: a leaf, an update of ht_sclnode, or a node once its last chunk is summed
@@ -471,6 +485,45 @@ module ht_sclcore
     end
   end
 
+  // line features of lane 0, registered with the update they belong to and presented to the line
+  // in the cycle before their check, like the size of the leaf or node
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leaf_mag_r  <= '0;
+      node_mag_r  <= '0;
+      rep_least_r <= '0;
+    end else begin
+      if (leaf_valid) leaf_mag_r <= leaf_llr[0][LLR_W-2:0];
+      if (sum_valid) node_mag_r <= (sum_first ? '0 : node_mag_r) + PM_W'(sum_mag);
+      if (upd_valid_r) rep_least_r <= (pen1_r[0] < pen0_r[0]) ? pen1_r[0] : pen0_r[0];
+    end
+  end
+
+  always_comb begin
+    check_frozen = '0;
+    check_mag = '0;
+    if (frozen_upd) begin
+      check_frozen = NMAX_LOG'(1);
+      check_mag = PM_W'(leaf_mag_r);
+    end else if (node_busy_r) begin
+      unique case (node_class)
+        NODE_RATE0: begin
+          check_frozen = NMAX_LOG'(1) << node_log;
+          check_mag = node_mag_r;
+        end
+        NODE_REP: begin
+          check_frozen = (NMAX_LOG'(1) << node_log) - NMAX_LOG'(1);
+          check_mag = node_mag_r;
+        end
+        NODE_SPC: begin
+          check_frozen = NMAX_LOG'(1);
+          check_mag = PM_W'(node_least_mag);
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // metric line, one check at the end of every leaf and node once its metrics show
   assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer_unit);
 
@@ -486,6 +539,10 @@ module ht_sclcore
       .i_line       (i_pass_cfg.line),
       .i_enable     (state_r == S_RUN || state_r == S_FINAL),
       .i_size_log   (check_log),
+      .i_frozen     (check_frozen),
+      .i_mag        (check_mag),
+      .i_rep_least  (rep_least_r),
+      .i_mu         (cfg_r.mu),
       .i_check      (chk_in),
       .i_check_abort(!plain_seen_r && i_abort),
       .i_check_depth(plain_seen_r ? depth_r : i_depth),
@@ -494,6 +551,7 @@ module ht_sclcore
       .o_busy       (line_busy),
       .o_done       (line_done_check),
       .o_in_line    (line_in_line),
+      .o_in_rerun   (line_in_rerun),
       .o_stop       (line_go),
       .o_hit        (line_hit),
       .o_metric     (line_metric),
@@ -523,6 +581,7 @@ module ht_sclcore
         result_r <= '0;
         result_r.crc_abort <= 1'b1;
         result_r.in_line <= line_in_line;
+        result_r.in_rerun <= line_in_rerun;
         result_r.metric <= abort_metric_r;
         result_r.depth <= abort_depth_r;
       end else if (line_done || (final_go && line_stop)) begin
@@ -536,6 +595,7 @@ module ht_sclcore
         result_r <= '0;
         result_r.found <= i_final_found;
         result_r.in_line <= 1'b1;
+        result_r.in_rerun <= line_in_rerun;
         result_r.metric <= i_final_metric;
         result_r.depth <= depth_r;
         if (i_final_found) begin

@@ -1,7 +1,9 @@
 module ht_scllane
   import ht_pkg::*;
   import ht_scl_pkg::*;
-(
+#(
+    parameter bit MAG_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_gate_en,
@@ -31,6 +33,7 @@ module ht_scllane
     output logic                                o_sum_valid,
     output logic [   NODE_SUM_W-1:0]            o_sum_neg,
     output logic [   NODE_SUM_W-1:0]            o_sum_pos,
+    output logic [   NODE_SUM_W-1:0]            o_sum_mag,
     input  logic [      STAGE_W-1:0]            i_node_log,
     output logic [NODE_BITS_MAX-1:0][LLR_W-1:0] o_node_llr,
 
@@ -161,7 +164,9 @@ module ht_scllane
   assign o_leaf = pe_llr[0];
 
   // node sums from the operand registers of the node read
-  ht_sclsum u_sum (
+  ht_sclsum #(
+      .MAG_EN(MAG_EN)
+  ) u_sum (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_gate_en(i_gate_en),
@@ -171,7 +176,8 @@ module ht_scllane
       .i_b      (opd_b),
       .o_valid  (o_sum_valid),
       .o_neg    (o_sum_neg),
-      .o_pos    (o_sum_pos)
+      .o_pos    (o_sum_pos),
+      .o_mag    (o_sum_mag)
   );
 
   // a node of 2^t llrs has its first half in a and its second half in b

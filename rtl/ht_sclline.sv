@@ -9,8 +9,15 @@ module ht_sclline
     input line_t i_line,
     input logic  i_enable,
 
-    // leaves in the next leaf or node checked, as a log, set one cycle ahead of its check
-    input logic [STAGE_W-1:0] i_size_log,
+    // the next leaf or node checked, set one cycle ahead of its check: leaves as a log, frozen
+    // leaves, and the llr magnitude of lane 0 over its frozen leaves
+    input logic [ STAGE_W-1:0] i_size_log,
+    input logic [NMAX_LOG-1:0] i_frozen,
+    input logic [    PM_W-1:0] i_mag,
+    input logic [    PM_W-1:0] i_rep_least,
+
+    // mean channel llr magnitude of the candidate
+    input logic [LLR_W-2:0] i_mu,
 
     // one check at the end of every leaf or node, in the cycle its metrics show
     input logic                      i_check,
@@ -22,6 +29,7 @@ module ht_sclline
     output logic            o_busy,
     output logic            o_done,
     output logic            o_in_line,
+    output logic            o_in_rerun,
     output logic            o_stop,
     output logic            o_hit,
     output logic [PM_W-1:0] o_metric,
@@ -182,6 +190,7 @@ module ht_sclline
   assign o_busy = chk1_valid_r || chk2_valid_r || chk3_valid_r;
   assign o_done = chk3_valid_r;
   assign o_in_line = !chk3_cross_r;
+  assign o_in_rerun = !chk3_cross_r;
   assign o_hit = hit_r;
   assign o_metric = hit_r ? hit_metric_r : chk3_metric_r;
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;

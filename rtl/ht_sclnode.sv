@@ -28,7 +28,10 @@ module ht_sclnode
     output logic                                      o_done,
     output logic [       LIST-1:0][NODE_BITS_MAX-1:0] o_beta,
     output logic [       LIST-1:0][NODE_BITS_MAX-1:0] o_info,
-    output logic [NODE_BITS_W-1:0]                    o_info_count
+    output logic [NODE_BITS_W-1:0]                    o_info_count,
+
+    // least reliable magnitude of lane 0 as the node starts
+    output logic [LLR_W-2:0] o_least_mag
 );
 
   localparam int MAG_W = LLR_W - 1;
@@ -93,6 +96,7 @@ module ht_sclnode
   logic upd_valid_r;
   logic upd_fork_r;
   logic done_r;
+  logic [MAG_W-1:0] least_mag_r;
 
   logic [2:0] size_log;
   logic [NODE_BITS_W-1:0] size;
@@ -175,6 +179,7 @@ module ht_sclnode
       upd_valid_r <= 1'b0;
       upd_fork_r <= 1'b0;
       done_r <= 1'b0;
+      least_mag_r <= '0;
     end else begin
       load_r <= i_load;
       cmp_r <= load_r && !i_load;
@@ -184,6 +189,7 @@ module ht_sclnode
       upd_valid_r <= issue_fork || (init && spc_r);
       upd_fork_r <= issue_fork;
       done_r <= last_answer;
+      if (init) least_mag_r <= rank_mag[0][0];
       if (i_load) begin
         spc_r <= i_class == NODE_SPC;
         last_idx_r <= last_idx;
@@ -328,6 +334,7 @@ module ht_sclnode
   assign o_beta = beta_r;
   assign o_info = info_r;
   assign o_info_count = info_count_r;
+  assign o_least_mag = least_mag_r;
 
 `ifndef SYNTHESIS
   logic [LIST-1:0] live_r;

@@ -42,13 +42,14 @@ module ht_sclpath
     output logic [  LIST-1:0][LLR_W-1:0] o_leaf_llr,
 
     // node read in the compute stage, then the sums of its chunks
-    output logic                                          o_node_read,
-    output logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] o_node_llr,
-    output logic                                          o_sum_valid,
-    output logic                                          o_sum_first,
-    output logic                                          o_sum_end,
-    output logic [LIST-1:0][   NODE_SUM_W-1:0]            o_sum_neg,
-    output logic [LIST-1:0][   NODE_SUM_W-1:0]            o_sum_pos,
+    output logic                                                o_node_read,
+    output logic [      LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] o_node_llr,
+    output logic                                                o_sum_valid,
+    output logic                                                o_sum_first,
+    output logic                                                o_sum_end,
+    output logic [      LIST-1:0][   NODE_SUM_W-1:0]            o_sum_neg,
+    output logic [      LIST-1:0][   NODE_SUM_W-1:0]            o_sum_pos,
+    output logic [NODE_SUM_W-1:0]                               o_sum_mag,
 
     // fork copies and decisions
     input logic                               i_copy,
@@ -144,6 +145,10 @@ module ht_sclpath
   logic [LIST-1:0] lane_sum_valid;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  // lanes above 0 leave their sum of all magnitudes at zero
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LIST-1:0][NODE_SUM_W-1:0] sum_mag;
+  // verilator lint_on UNUSEDSIGNAL
 
   // decisions
   logic [LEAF_W-1:0] dec_leaf_r;
@@ -312,6 +317,7 @@ module ht_sclpath
   assign o_sum_end = sum_end_r[1];
   assign o_sum_neg = sum_neg;
   assign o_sum_pos = sum_pos;
+  assign o_sum_mag = sum_mag[0];
 
   // leaf decisions, node decisions and partial-sum masks
   assign frozen_dec = p2_valid_r && p2_leaf_r && p2_frozen_r;
@@ -370,8 +376,11 @@ module ht_sclpath
     end
   end
 
+  // only lane 0 sums all magnitudes, for the line
   for (genvar l = 0; l < LIST; l++) begin : g_lane
-    ht_scllane u_lane (
+    ht_scllane #(
+        .MAG_EN(l == 0)
+    ) u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_gate_en   (i_lane_gate_en[l]),
@@ -393,6 +402,7 @@ module ht_sclpath
         .o_sum_valid (lane_sum_valid[l]),
         .o_sum_neg   (sum_neg[l]),
         .o_sum_pos   (sum_pos[l]),
+        .o_sum_mag   (sum_mag[l]),
         .i_node_log  (i_node_log),
         .o_node_llr  (o_node_llr[l]),
         .i_sums_we   (sums_we[l]),

@@ -1,7 +1,10 @@
 module ht_sclsum
   import ht_pkg::*;
   import ht_scl_pkg::*;
-(
+#(
+    // sum of every magnitude as well, for the line feature of lane 0
+    parameter bit MAG_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_gate_en,
@@ -12,10 +15,11 @@ module ht_sclsum
     input logic [  PE-1:0][LLR_W-1:0] i_a,
     input logic [  PE-1:0][LLR_W-1:0] i_b,
 
-    // magnitudes of the negative and of the positive entries, two cycles later
+    // magnitudes of the negative and of the positive entries and of all entries, two cycles later
     output logic                  o_valid,
     output logic [NODE_SUM_W-1:0] o_neg,
-    output logic [NODE_SUM_W-1:0] o_pos
+    output logic [NODE_SUM_W-1:0] o_pos,
+    output logic [NODE_SUM_W-1:0] o_mag
 );
 
   localparam int MAG_W = LLR_W - 1;
@@ -49,6 +53,17 @@ module ht_sclsum
     level = terms;
     for (int span = 1; span < GROUPS; span = 2 * span) begin
       for (int i = 0; i + span < GROUPS; i = i + 2 * span) level[i] = level[i] + level[i+span];
+    end
+    return level[0];
+  endfunction
+
+  // sixteen group sums of both signs, one adder level more than the sum of one sign
+  function automatic logic [NODE_SUM_W-1:0] all_sum(
+      input logic [2*GROUPS-1:0][NODE_SUM_W-1:0] terms);
+    logic [2*GROUPS-1:0][NODE_SUM_W-1:0] level;
+    level = terms;
+    for (int span = 1; span < 2 * GROUPS; span = 2 * span) begin
+      for (int i = 0; i + span < 2 * GROUPS; i = i + 2 * span) level[i] = level[i] + level[i+span];
     end
     return level[0];
   endfunction
@@ -113,16 +128,43 @@ module ht_sclsum
   logic [NODE_SUM_W-1:0] sum_pos_r;
 
   ht_clkgate #(
-      .FLOPS(2 * NODE_SUM_W)
+      .FLOPS((2 + int'(MAG_EN)) * NODE_SUM_W)
   ) u_sum_gate (
       .i_clk (i_clk),
-      .i_en  (i_gate_en & part_valid_r),
+      .i_en  ((i_gate_en & part_valid_r) | !i_rst_n),
       .o_gclk(sum_gclk)
   );
 
+  // clocked in reset as well, so the sums start from zero
   always_ff @(posedge sum_gclk) begin
-    sum_neg_r <= total_neg;
-    sum_pos_r <= total_pos;
+    if (!i_rst_n) begin
+      sum_neg_r <= '0;
+      sum_pos_r <= '0;
+    end else begin
+      sum_neg_r <= total_neg;
+      sum_pos_r <= total_pos;
+    end
+  end
+
+  if (MAG_EN) begin : g_mag
+    logic [NODE_SUM_W-1:0] sum_mag_r;
+    logic [2*GROUPS-1:0][NODE_SUM_W-1:0] groups_all;
+
+    always_comb begin
+      for (int grp = 0; grp < GROUPS; grp++) begin
+        groups_all[grp] = NODE_SUM_W'(part_neg_r[grp]);
+        groups_all[GROUPS+grp] = NODE_SUM_W'(part_pos_r[grp]);
+      end
+    end
+
+    always_ff @(posedge sum_gclk) begin
+      if (!i_rst_n) sum_mag_r <= '0;
+      else sum_mag_r <= all_sum(groups_all);
+    end
+
+    assign o_mag = sum_mag_r;
+  end else begin : g_no_mag
+    assign o_mag = '0;
   end
 
   assign o_valid = sum_valid_r;

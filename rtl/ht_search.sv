@@ -23,13 +23,14 @@ module ht_search
     output logic [FETCH_COUNT_W-1:0] o_load_count,
 
     // rate recovery
-    output logic  o_rc_valid,
-    input  logic  i_rc_ready,
+    output logic o_rc_valid,
+    input logic i_rc_ready,
     output code_t o_rc_code,
-    output logic  o_rc_bank,
-    input  logic  i_rc_done_valid,
-    output logic  o_rc_done_ready,
-    input  logic  i_rc_done_error,
+    output logic o_rc_bank,
+    input logic i_rc_done_valid,
+    output logic o_rc_done_ready,
+    input logic i_rc_done_error,
+    input logic [LLR_W-2:0] i_rc_done_mu,
 
     // table build
     output logic  o_build_valid,
@@ -153,6 +154,7 @@ module ht_search
       .i_rc_done_valid   (i_rc_done_valid),
       .o_rc_done_ready   (o_rc_done_ready),
       .i_rc_done_error   (i_rc_done_error),
+      .i_rc_done_mu      (i_rc_done_mu),
       .o_build_valid     (o_build_valid),
       .i_build_ready     (i_build_ready),
       .o_build_code      (o_build_code),

@@ -31,13 +31,14 @@ module ht_search_seq
     output logic [FETCH_COUNT_W-1:0] o_load_count,
 
     // rate recovery
-    output logic  o_rc_valid,
-    input  logic  i_rc_ready,
+    output logic o_rc_valid,
+    input logic i_rc_ready,
     output code_t o_rc_code,
-    output logic  o_rc_bank,
-    input  logic  i_rc_done_valid,
-    output logic  o_rc_done_ready,
-    input  logic  i_rc_done_error,
+    output logic o_rc_bank,
+    input logic i_rc_done_valid,
+    output logic o_rc_done_ready,
+    input logic i_rc_done_error,
+    input logic [LLR_W-2:0] i_rc_done_mu,
 
     // table build
     output logic  o_build_valid,
@@ -104,6 +105,7 @@ module ht_search_seq
   logic [1:0] s_rc_sent_r;
   logic [1:0] s_rc_done_r;
   logic [1:0] s_rc_error_r;
+  logic [1:0][LLR_W-2:0] s_mu_r;
   logic [1:0] s_build_sent_r;
   logic [1:0] s_build_done_r;
   logic [CAND_W-1:0] s_idx_r[2];
@@ -172,9 +174,9 @@ module ht_search_seq
   assign result_open = pass_busy_r && i_ret_open && s_tag_r[dec_bank_r] == i_ret_tag;
   assign result_aborted = i_result.crc_abort || i_result.line_abort;
 
-  // a list-2 pass that ends below its line goes again at list size 8 and writes no result
+  // a list-2 pass that ends within its rerun test goes again at list size 8 and writes no result
   assign rerun_due = ADAPTIVE_EN && !pass_cfg_r.list8 && !i_result.found && !i_result.line_abort
-      && i_result.in_line;
+      && i_result.in_rerun;
   assign o_result_ready = pass_busy_r && (rerun_due || (result_open && !config_req && !bus_req));
   assign result_take = i_result_valid && o_result_ready;
   assign rerun_take = result_take && rerun_due;
@@ -246,6 +248,7 @@ module ht_search_seq
       s_rc_sent_r <= '0;
       s_rc_done_r <= '0;
       s_rc_error_r <= '0;
+      s_mu_r <= '0;
       s_build_sent_r <= '0;
       s_build_done_r <= '0;
       fill_r <= 1'b0;
@@ -279,6 +282,7 @@ module ht_search_seq
       if (rc_done_hs) begin
         s_rc_done_r[rc_done_ptr_r] <= 1'b1;
         s_rc_error_r[rc_done_ptr_r] <= i_rc_done_error;
+        s_mu_r[rc_done_ptr_r] <= i_rc_done_mu;
         rc_done_ptr_r <= !rc_done_ptr_r;
       end
       if (build_hs) begin
@@ -343,7 +347,10 @@ module ht_search_seq
   assign pass_level_idx = s_level_idx_r[pass_ptr_r];
 
   always_ff @(posedge i_clk) begin
-    if (rerun_take) begin
+    if (!i_rst_n) begin
+      pass_cfg_r   <= '0;
+      rerun_line_r <= '0;
+    end else if (rerun_take) begin
       pass_cfg_r.list8 <= 1'b1;
       pass_cfg_r.line  <= rerun_line_r;
     end else if (pass_launch) begin
@@ -353,7 +360,9 @@ module ht_search_seq
           bank: pass_ptr_r,
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
-          line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx]
+          line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx],
+          rerun: i_hdr[pass_tag].rerun[pass_level_idx],
+          mu: s_mu_r[pass_ptr_r]
       };
       rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
     end

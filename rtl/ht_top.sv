@@ -107,6 +107,7 @@ module ht_top
   logic rc_done_valid;
   logic rc_done_ready;
   logic rc_done_error;
+  logic [LLR_W-2:0] rc_done_mu;
   logic build_valid;
   logic build_ready;
   code_t build_code;
@@ -329,6 +330,7 @@ module ht_top
       .i_rc_done_valid   (rc_done_valid),
       .o_rc_done_ready   (rc_done_ready),
       .i_rc_done_error   (rc_done_error),
+      .i_rc_done_mu      (rc_done_mu),
       .o_build_valid     (build_valid),
       .i_build_ready     (build_ready),
       .o_build_code      (build_code),
@@ -366,6 +368,7 @@ module ht_top
       .o_done_valid  (rc_done_valid),
       .i_done_ready  (rc_done_ready),
       .o_done_error  (rc_done_error),
+      .o_done_mu     (rc_done_mu),
       .i_rd_en       (ch_rd_en),
       .i_rd_bank     (ch_rd_bank),
       .i_rd_row      (ch_rd_row),
