@@ -117,6 +117,11 @@ package ht_pkg;
   localparam int JW_LINE = 5;
   localparam int JW_RESERVED = 15;
   localparam int JW_CAND = 16;
+  localparam int JW_RERUN = SLOT_WORDS;
+
+  // rerun words are held in flops beside the slot ram, so the window runs past one slot
+  localparam int JOB_WORDS = JW_RERUN + LEVELS;
+  localparam int JOB_WORD_W = $clog2(JOB_WORDS);
 
   // irq status bits
   localparam int IRQ_DONE = 0;

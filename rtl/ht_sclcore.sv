@@ -183,6 +183,7 @@ module ht_sclcore
   logic [LLR_W-2:0] leaf_mag_r;
   logic [PM_W-1:0] node_mag_r;
   logic [PM_W-1:0] rep_least_r;
+  logic [NMAX_LOG-1:0] node_frozen_r;
   logic frozen_upd;
   logic [NMAX_LOG-1:0] check_frozen;
   logic [PM_W-1:0] check_mag;
@@ -489,10 +490,19 @@ module ht_sclcore
   // in the cycle before their check, like the size of the leaf or node
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      leaf_mag_r  <= '0;
-      node_mag_r  <= '0;
+      leaf_mag_r <= '0;
+      node_mag_r <= '0;
       rep_least_r <= '0;
+      node_frozen_r <= '0;
     end else begin
+      if (step_go && step.node) begin
+        unique case (node_class)
+          NODE_RATE0: node_frozen_r <= NMAX_LOG'(1) << node_log;
+          NODE_REP: node_frozen_r <= (NMAX_LOG'(1) << node_log) - NMAX_LOG'(1);
+          NODE_SPC: node_frozen_r <= NMAX_LOG'(1);
+          default: node_frozen_r <= '0;
+        endcase
+      end
       if (leaf_valid) leaf_mag_r <= leaf_llr[0][LLR_W-2:0];
       if (sum_valid) node_mag_r <= (sum_first ? '0 : node_mag_r) + PM_W'(sum_mag);
       if (upd_valid_r) rep_least_r <= (pen1_r[0] < pen0_r[0]) ? pen1_r[0] : pen0_r[0];
@@ -506,19 +516,10 @@ module ht_sclcore
       check_frozen = NMAX_LOG'(1);
       check_mag = PM_W'(leaf_mag_r);
     end else if (node_busy_r) begin
+      check_frozen = node_frozen_r;
       unique case (node_class)
-        NODE_RATE0: begin
-          check_frozen = NMAX_LOG'(1) << node_log;
-          check_mag = node_mag_r;
-        end
-        NODE_REP: begin
-          check_frozen = (NMAX_LOG'(1) << node_log) - NMAX_LOG'(1);
-          check_mag = node_mag_r;
-        end
-        NODE_SPC: begin
-          check_frozen = NMAX_LOG'(1);
-          check_mag = PM_W'(node_least_mag);
-        end
+        NODE_RATE0, NODE_REP: check_mag = node_mag_r;
+        NODE_SPC: check_mag = PM_W'(node_least_mag);
         default: ;
       endcase
     end
@@ -537,6 +538,7 @@ module ht_sclcore
       .i_rst_n      (i_rst_n),
       .i_load       (pass_go),
       .i_line       (i_pass_cfg.line),
+      .i_rerun      (i_pass_cfg.rerun),
       .i_enable     (state_r == S_RUN || state_r == S_FINAL),
       .i_size_log   (check_log),
       .i_frozen     (check_frozen),

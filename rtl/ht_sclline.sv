@@ -7,7 +7,11 @@ module ht_sclline
 
     input logic  i_load,
     input line_t i_line,
+    input line_t i_rerun,
     input logic  i_enable,
+
+    // mean channel llr magnitude of the candidate
+    input logic [LLR_W-2:0] i_mu,
 
     // the next leaf or node checked, set one cycle ahead of its check: leaves as a log, frozen
     // leaves, and the llr magnitude of lane 0 over its frozen leaves
@@ -15,9 +19,6 @@ module ht_sclline
     input logic [NMAX_LOG-1:0] i_frozen,
     input logic [    PM_W-1:0] i_mag,
     input logic [    PM_W-1:0] i_rep_least,
-
-    // mean channel llr magnitude of the candidate
-    input logic [LLR_W-2:0] i_mu,
 
     // one check at the end of every leaf or node, in the cycle its metrics show
     input logic                      i_check,
@@ -36,29 +37,47 @@ module ht_sclline
     output logic [ K_W-1:0] o_depth
 );
 
-  localparam int LO_W = 16;
-  localparam int HI_W = 10;
+  localparam int TESTS = 2;
+  localparam int T_LINE = 0;
+  localparam int T_RERUN = 1;
+  localparam int PART_W = 16;
+  localparam int BOUND_W = 2 * PART_W;
   localparam int FRAC_W = 8;
-  localparam int SLOPE_W = PM_W + NMAX_LOG - 1;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
+
+  typedef logic [BOUND_W-1:0] bound_t;
 
   function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
-  logic [PM_W-1:0] slope_r;
-  logic [SLOPE_W-1:0] slope_shift_r;
+  // rise of a bound over the next check
+  function automatic bound_t rise(input line_t word, input logic [STAGE_W-1:0] size_log);
+    return bound_t'(word.slope) << size_log;
+  endfunction
+
+  // bound at the start of a pass
+  function automatic bound_t base(input line_t word);
+    return bound_t'({word.offset, FRAC_W'(0)});
+  endfunction
+
+  line_t [TESTS-1:0] word_r;
+  logic base_due_r;
+  logic [TESTS-1:0][BOUND_W-1:0] rise_r;
   logic [LIST-1:0][PM_W-1:0] check_pm;
 
-  // bound 256 o + i s in two parts, the lower carry reaching the upper part a cycle later
-  logic [LO_W-1:0] lo_r;
-  logic carry_r;
-  logic [SLOPE_W-LO_W-1:0] hi_add_r;
-  logic [HI_W-1:0] hi_r;
-  logic [LO_W:0] lo_sum;
-  logic [PM_W-1:0] bound;
-  logic bound_over;
+  // bounds in two parts, the lower carry reaching the upper part a cycle later, and a flag for a
+  // bound that has left the 24 bits that 256 M can reach
+  logic [TESTS-1:0][PART_W-1:0] lo_r;
+  logic [TESTS-1:0] carry_r;
+  logic [TESTS-1:0][PART_W-1:0] hi_add_r;
+  logic [TESTS-1:0][PART_W-1:0] hi_r;
+  logic [TESTS-1:0] over_r;
+  logic [TESTS-1:0][PART_W:0] lo_sum;
+  logic [TESTS-1:0][PART_W:0] hi_sum;
+  logic [TESTS-1:0][PM_W-1:0] bound;
+  logic [TESTS-1:0] bound_over;
 
   // min tree
   logic chk1_valid_r;
@@ -69,12 +88,12 @@ module ht_sclline
   logic chk2_abort_r;
   logic [K_W-1:0] chk2_depth_r;
   logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [LO_W-1:0] chk2_lo_r;
+  logic [TESTS-1:0][PART_W-1:0] chk2_lo_r;
   logic chk3_valid_r;
   logic chk3_abort_r;
   logic [K_W-1:0] chk3_depth_r;
   logic [PM_W-1:0] chk3_metric_r;
-  logic chk3_cross_r;
+  logic [TESTS-1:0] chk3_cross_r;
 
   // first crossing
   logic hit_r;
@@ -85,41 +104,57 @@ module ht_sclline
     for (int l = 0; l < LIST; l++) check_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
   end
 
-  // slope raised by the size of the next leaf or node
+  // words of the pass, and the rise of the next check registered one cycle ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slope_r <= '0;
-      slope_shift_r <= '0;
+      word_r <= '0;
+      base_due_r <= 1'b0;
+      rise_r <= '0;
     end else begin
-      if (i_load) slope_r <= i_line.slope;
-      slope_shift_r <= SLOPE_W'(slope_r) << i_size_log;
+      base_due_r <= i_load;
+      if (i_load) begin
+        word_r[T_LINE]  <= i_line;
+        word_r[T_RERUN] <= i_rerun;
+      end
+      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t], i_size_log);
     end
   end
 
-  assign lo_sum = {1'b0, lo_r} + {1'b0, slope_shift_r[LO_W-1:0]};
-  assign bound = {hi_r[LO_W-FRAC_W-1:0], chk2_lo_r[LO_W-1:FRAC_W]};
-  assign bound_over = |hi_r[HI_W-1:LO_W-FRAC_W];
+  always_comb begin
+    for (int t = 0; t < TESTS; t++) begin
+      lo_sum[t] = {1'b0, lo_r[t]} + {1'b0, rise_r[t][PART_W-1:0]};
+      hi_sum[t] = {1'b0, hi_r[t]} + {1'b0, hi_add_r[t]} + (PART_W + 1)'(carry_r[t]);
+      bound[t] = {hi_r[t][PART_W-FRAC_W-1:0], chk2_lo_r[t][PART_W-1:FRAC_W]};
+      bound_over[t] = over_r[t] || |hi_r[t][PART_W-1:PART_W-FRAC_W];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lo_r <= '0;
-      carry_r <= 1'b0;
+      carry_r <= '0;
       hi_add_r <= '0;
       hi_r <= '0;
-    end else if (i_load) begin
-      lo_r <= {i_line.offset[FRAC_W-1:0], FRAC_W'(0)};
-      carry_r <= 1'b0;
-      hi_add_r <= '0;
-      hi_r <= HI_W'(i_line.offset[PM_W-1:FRAC_W]);
+      over_r <= '0;
+    end else if (base_due_r) begin
+      for (int t = 0; t < TESTS; t++) begin
+        {hi_r[t], lo_r[t]} <= base(word_r[t]);
+        carry_r[t] <= 1'b0;
+        hi_add_r[t] <= '0;
+        over_r[t] <= 1'b0;
+      end
     end else begin
-      if (i_check) lo_r <= lo_sum[LO_W-1:0];
-      carry_r  <= i_check && lo_sum[LO_W];
-      hi_add_r <= i_check ? slope_shift_r[SLOPE_W-1:LO_W] : '0;
-      hi_r     <= hi_r + HI_W'(hi_add_r) + HI_W'(carry_r);
+      for (int t = 0; t < TESTS; t++) begin
+        if (i_check) lo_r[t] <= lo_sum[t][PART_W-1:0];
+        carry_r[t] <= i_check && lo_sum[t][PART_W];
+        hi_add_r[t] <= i_check ? rise_r[t][BOUND_W-1:PART_W] : '0;
+        hi_r[t] <= hi_sum[t][PART_W-1:0];
+        over_r[t] <= over_r[t] || hi_sum[t][PART_W];
+      end
     end
   end
 
-  // min tree, its last level also compares both halves with the line
+  // min tree, its last level also compares both halves with the bounds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chk1_valid_r <= 1'b0;
@@ -144,7 +179,7 @@ module ht_sclline
       chk3_abort_r <= 1'b0;
       chk3_depth_r <= '0;
       chk3_metric_r <= '0;
-      chk3_cross_r <= 1'b0;
+      chk3_cross_r <= '0;
     end else begin
       if (i_check) begin
         chk1_abort_r <= i_check_abort;
@@ -165,13 +200,15 @@ module ht_sclline
         chk3_abort_r  <= chk2_abort_r;
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
-        chk3_cross_r  <= !bound_over && chk2_min_r[0] > bound && chk2_min_r[1] > bound;
+        for (int t = 0; t < TESTS; t++) begin
+          chk3_cross_r[t] <= !bound_over[t] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
+        end
       end
     end
   end
 
   // a crossing at a crc abort is reported through o_in_line only, the abort takes precedence
-  assign o_stop = chk3_valid_r && chk3_cross_r && !chk3_abort_r && !hit_r && i_enable;
+  assign o_stop = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r && i_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,57 +226,74 @@ module ht_sclline
 
   assign o_busy = chk1_valid_r || chk2_valid_r || chk3_valid_r;
   assign o_done = chk3_valid_r;
-  assign o_in_line = !chk3_cross_r;
-  assign o_in_rerun = !chk3_cross_r;
+  assign o_in_line = !chk3_cross_r[T_LINE];
+  assign o_in_rerun = !chk3_cross_r[T_RERUN];
   assign o_hit = hit_r;
   assign o_metric = hit_r ? hit_metric_r : chk3_metric_r;
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;
 
 `ifndef SYNTHESIS
   // a shadow of the rule in plain integers, carried along the check stages
-  localparam int LINE_W = HI_W + LO_W;
-  int unsigned leaves_r;
-  logic [PM_W-1:0] offset_r;
-  logic [LINE_W-1:0] line_expect;
+  longint unsigned leaves_r;
+  line_t [TESTS-1:0] shadow_word_r;
+  longint unsigned line_expect[TESTS];
   logic [PM_W-1:0] min_expect;
-  logic [2:0][LINE_W-1:0] line_expect_r;
+  longint unsigned line_expect_r[3][TESTS];
   logic [2:0][PM_W-1:0] min_expect_r;
   logic [STAGE_W-1:0] size_log_r;
+  logic [1:0] since_load_r;
 
   always_comb begin
-    line_expect = LINE_W'(offset_r) * LINE_W'(256)
-        + LINE_W'(leaves_r + (1 << size_log_r)) * LINE_W'(slope_r);
+    for (int t = 0; t < TESTS; t++) begin
+      line_expect[t] = 256 * longint'(shadow_word_r[t].offset)
+          + (leaves_r + (longint'(1) << size_log_r)) * longint'(shadow_word_r[t].slope);
+    end
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load) offset_r <= i_line.offset;
+    if (i_load) begin
+      shadow_word_r[T_LINE]  <= i_line;
+      shadow_word_r[T_RERUN] <= i_rerun;
+    end
     if (!i_rst_n || i_load) leaves_r <= 0;
-    else if (i_check) leaves_r <= leaves_r + (1 << size_log_r);
-    line_expect_r <= {line_expect_r[1:0], line_expect};
+    else if (i_check) leaves_r <= leaves_r + (longint'(1) << size_log_r);
+    line_expect_r[2] <= line_expect_r[1];
+    line_expect_r[1] <= line_expect_r[0];
+    line_expect_r[0] <= line_expect;
     min_expect_r <= {min_expect_r[1:0], min_expect};
     size_log_r <= i_size_log;
+    if (!i_rst_n || i_load) since_load_r <= '0;
+    else if (since_load_r != '1) since_load_r <= since_load_r + 1'b1;
   end
 
-  a_line_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk2_valid_r |-> {hi_r, chk2_lo_r} == line_expect_r[1]);
+  for (genvar t = 0; t < TESTS; t++) begin : g_shadow
+    a_line_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chk2_valid_r && !over_r[t] |-> {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
+    a_line_over :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chk2_valid_r |-> bound_over[t] == (line_expect_r[1][t] >= (longint'(1) << 24)));
+    a_line_cross :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chk3_valid_r |-> chk3_cross_r[t] == (256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
+  end
+
   a_line_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
-  a_line_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_cross_r == ({2'b00, chk3_metric_r, 8'h00} > line_expect_r[2]));
   a_line_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves_r <= NMAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves_r <= longint'(NMAX));
   a_line_default :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slope_r == '0 && offset_r == PM_SAT |-> !o_stop);
+      word_r[T_LINE] == line_t'(LINE_DEFAULT) |-> !o_stop);
   a_line_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> !o_stop);
   a_load_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !i_check);
+  a_base_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> since_load_r == '1);
 `endif
 
 endmodule
