@@ -88,7 +88,6 @@ module ht_bus_queue
   // rerun words of every slot, in flops beside the ram
   logic [SLOTS-1:0][LEVELS-1:0][AXIL_DATA_W-1:0] rerun_r;
   logic [LEVELS-1:0][AXIL_DATA_W-1:0] rerun_tail;
-  logic req_rerun;
   logic [LEVEL_IDX_W-1:0] req_level;
 
   // tail staging state
@@ -100,7 +99,8 @@ module ht_bus_queue
   // request sequence
   req_state_e req_state_r;
   req_state_e req_state_nxt;
-  logic [JOB_WORD_W-1:0] req_word_r;
+  logic [SLOT_WORD_W-1:0] req_word_r;
+  logic req_rerun_r;
   logic [AXIL_DATA_W-1:0] req_wdata_r;
   logic [3:0] req_wstrb_r;
   logic [AXIL_DATA_W-1:0] merged_r;
@@ -160,8 +160,7 @@ module ht_bus_queue
   assign tail_slot  = head_r + SLOT_W'(jobs_r);
   assign next_slot  = head_r + SLOT_W'(started_r);
   assign tail_free  = (jobs_r != SLOTS_FULL);
-  assign req_rerun  = req_word_r >= JOB_WORD_W'(JW_RERUN);
-  assign req_level  = LEVEL_IDX_W'(req_word_r - JOB_WORD_W'(JW_RERUN));
+  assign req_level  = LEVEL_IDX_W'(req_word_r);
   assign rerun_tail = rerun_r[tail_slot];
 
   // request sequence
@@ -178,8 +177,8 @@ module ht_bus_queue
 
       RQ_STAGE: begin
         if (!tail_free) req_state_nxt = RQ_IDLE;
-        else if (req_wstrb_r != 4'hF && written_r[req_word_r]) begin
-          stage_read = !req_rerun;
+        else if (req_wstrb_r != 4'hF && written_r[{req_rerun_r, req_word_r}]) begin
+          stage_read = !req_rerun_r;
           req_state_nxt = RQ_MERGE;
         end else req_state_nxt = RQ_WRITE;
       end
@@ -228,16 +227,22 @@ module ht_bus_queue
 
   always_ff @(posedge i_clk) begin
     if (req_state_r == RQ_IDLE && i_req) begin
-      req_word_r  <= i_req_word;
+      req_word_r  <= i_req_word[SLOT_WORD_W-1:0];
       req_wdata_r <= i_req_wdata;
       req_wstrb_r <= i_req_wstrb;
     end
     if (req_state_r == RQ_STAGE) begin
-      merged_r <= merge_bytes(word_default(req_word_r), req_wdata_r, req_wstrb_r);
+      merged_r <= merge_bytes(word_default({req_rerun_r, req_word_r}), req_wdata_r, req_wstrb_r);
     end else if (req_state_r == RQ_MERGE) begin
       merged_r <=
-          merge_bytes(req_rerun ? rerun_tail[req_level] : ram_rdata, req_wdata_r, req_wstrb_r);
+          merge_bytes(req_rerun_r ? rerun_tail[req_level] : ram_rdata, req_wdata_r, req_wstrb_r);
     end
+  end
+
+  // rerun words lie past the ram words of a slot, numbered from zero like them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_rerun_r <= 1'b0;
+    else if (req_state_r == RQ_IDLE && i_req) req_rerun_r <= i_req_word >= JOB_WORD_W'(JW_RERUN);
   end
 
   // tail written flags and the fields the doorbell checks
@@ -248,12 +253,14 @@ module ht_bus_queue
       stage_rnti_count_r <= '0;
       stage_llr_low_r <= '0;
     end else if (stage_write) begin
-      written_r[req_word_r] <= 1'b1;
-      if (req_word_r == JOB_WORD_W'(JW_SIZE)) begin
-        stage_count_r <= merged_r[COUNT_W-2:0];
-        stage_rnti_count_r <= merged_r[10:8];
+      written_r[{req_rerun_r, req_word_r}] <= 1'b1;
+      if (!req_rerun_r) begin
+        if (req_word_r == SLOT_WORD_W'(JW_SIZE)) begin
+          stage_count_r <= merged_r[COUNT_W-2:0];
+          stage_rnti_count_r <= merged_r[10:8];
+        end
+        if (req_word_r == SLOT_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[3:0];
       end
-      if (req_word_r == JOB_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[3:0];
     end
   end
 
@@ -305,12 +312,12 @@ module ht_bus_queue
 
   // slot ram, staging first, which never holds the loader off for long because a
   // staging access is followed by at least two idle cycles of the slave
-  assign ld_grant = ld_issue_r && !stage_read && !(stage_write && !req_rerun);
+  assign ld_grant = ld_issue_r && !stage_read && !(stage_write && !req_rerun_r);
 
   always_comb begin
-    ram_en = stage_read || (stage_write && !req_rerun) || ld_grant;
-    ram_we = stage_write && !req_rerun;
-    if (stage_read || stage_write) ram_addr = {tail_slot, req_word_r[SLOT_WORD_W-1:0]};
+    ram_en = stage_read || (stage_write && !req_rerun_r) || ld_grant;
+    ram_we = stage_write && !req_rerun_r;
+    if (stage_read || stage_write) ram_addr = {tail_slot, req_word_r};
     else ram_addr = {ld_slot_r, ld_word_r};
   end
 
@@ -320,7 +327,7 @@ module ht_bus_queue
     logic write;
     logic [LEVELS-1:0][AXIL_DATA_W-1:0] words_r;
 
-    assign write = stage_write && req_rerun && tail_slot == SLOT_W'(slot);
+    assign write = stage_write && req_rerun_r && tail_slot == SLOT_W'(slot);
 
     ht_clkgate #(
         .FLOPS(LEVELS * AXIL_DATA_W)
@@ -504,7 +511,7 @@ module ht_bus_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_start |-> !start);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stage_read || stage_write) |-> tail_free);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_read |-> !req_rerun);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_read |-> !req_rerun_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req && !i_req_doorbell |-> i_req_word < JOB_WORD_W'(JOB_WORDS)
         && i_req_word != JOB_WORD_W'(JW_RESERVED));
