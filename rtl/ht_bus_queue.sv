@@ -70,7 +70,7 @@ module ht_bus_queue
       end
     end
     for (int g = 0; g < LEVELS; g++) begin
-      if (word == JOB_WORD_W'(JW_RERUN + g)) return RERUN_DEFAULTS[g];
+      if (word == JOB_WORD_W'(JW_RERUN + g)) return 32'(RERUN_DEFAULTS[g]);
     end
     return '0;
   endfunction
@@ -460,8 +460,8 @@ module ht_bus_queue
       if (start) begin
         hdr_r.cand_count <= slot_count_r[next_slot];
         for (int g = 0; g < LEVELS; g++) begin
-          hdr_r.rerun[g] <= slot_opt_written_r[next_slot][OPT_RERUN+g] ? rerun_r[next_slot][g] :
-              RERUN_DEFAULTS[g];
+          hdr_r.rerun[g] <= slot_opt_written_r[next_slot][OPT_RERUN+g] ?
+              rerun_r[next_slot][g][PM_W-1:0] : RERUN_DEFAULTS[g];
         end
       end
 

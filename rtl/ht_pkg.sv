@@ -174,17 +174,39 @@ package ht_pkg;
     logic [CCE_W-1:0] first_cce;
   } cand_word_t;
 
-  // metric line word of a job, slope in units of 1/256 per leaf
+  // metric line word of a job, the slope in bits 7:0 and bits 15:8 reserved
   typedef struct packed {
     logic [15:0] offset;
     logic [15:0] slope;
   } line_t;
 
-  // by list size (0 for 2, 1 for 8) and level, left open because noise metrics stay below a DCI's
-  localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = {2 * LEVELS{line_t'(LINE_DEFAULT)}};
+  // by list size (0 for 2, 1 for 8) and level, set to keep every DCI from 2 dB above the 1% BLER
+  // point of its level; listed from list size 8 and from level 16, as packed arrays are
+  localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{
+      '{
+          '{offset: 16'd6870, slope: 16'd68},
+          '{offset: 16'd7904, slope: 16'd46},
+          '{offset: 16'd12445, slope: 16'd42},
+          '{offset: 16'd1405, slope: 16'd64},
+          '{offset: 16'd122, slope: 16'd68}
+      },
+      '{
+          '{offset: 16'd6630, slope: 16'd70},
+          '{offset: 16'd7907, slope: 16'd46},
+          '{offset: 16'd4749, slope: 16'd87},
+          '{offset: 16'd1750, slope: 16'd61},
+          '{offset: 16'd86, slope: 16'd81}
+      }
+  };
 
-  // rerun test of a list-2 pass by level
-  localparam line_t [LEVELS-1:0] RERUN_DEFAULTS = {LEVELS{line_t'(LINE_DEFAULT)}};
+  // rerun offset of a list-2 pass by level
+  localparam logic [LEVELS-1:0][PM_W-1:0] RERUN_DEFAULTS = '{
+      16'd0,
+      16'd0,
+      16'd2218,
+      16'd67,
+      16'd67
+  };
 
   // job header handed to the search unit at job start
   typedef struct packed {
@@ -193,7 +215,7 @@ package ht_pkg;
     logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t [1:0][LEVELS-1:0] line;
-    line_t [LEVELS-1:0] rerun;
+    logic [LEVELS-1:0][PM_W-1:0] rerun;
   } job_hdr_t;
 
   // statistics of one job
@@ -246,7 +268,7 @@ package ht_pkg;
     logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t line;
-    line_t rerun;
+    logic [PM_W-1:0] rerun_offset;
     logic [LLR_W-2:0] mu;
   } pass_cfg_t;
 

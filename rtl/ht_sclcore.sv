@@ -139,7 +139,6 @@ module ht_sclcore
   logic node_busy_r;
   logic node_rate0;
   logic node_ranked;
-  logic [STAGE_W-1:0] check_log;
 
   // rate-1 and spc nodes
   logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] node_llr;
@@ -179,13 +178,10 @@ module ht_sclcore
   logic [PM_W-1:0] abort_metric_r;
   logic [K_W-1:0] abort_depth_r;
 
-  // line features of lane 0 for the next check: frozen leaves and their llr magnitudes
+  // llr magnitudes of lane 0 over the frozen leaves of the next check
   logic [LLR_W-2:0] leaf_mag_r;
   logic [PM_W-1:0] node_mag_r;
-  logic [PM_W-1:0] rep_least_r;
-  logic [NMAX_LOG-1:0] node_frozen_r;
   logic frozen_upd;
-  logic [NMAX_LOG-1:0] check_frozen;
   logic [PM_W-1:0] check_mag;
 
   // metric line
@@ -308,9 +304,8 @@ module ht_sclcore
     else if (resume) node_busy_r <= 1'b0;
   end
 
-  // leaves in the next check, a frozen leaf whose update is in flight coming before any node
+  // a frozen leaf whose update is in flight is checked before any node
   assign frozen_upd = upd_valid_r && upd_check_r && !node_rate0;
-  assign check_log  = (node_busy_r && !frozen_upd) ? node_log : '0;
 
   ht_sclpath u_path (
       .i_clk         (i_clk),
@@ -486,37 +481,25 @@ module ht_sclcore
     end
   end
 
-  // line features of lane 0, registered with the update they belong to and presented to the line
-  // in the cycle before their check, like the size of the leaf or node
+  // magnitudes of lane 0 before its fork, registered with the update they belong to and presented
+  // to the line in the cycle before their check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leaf_mag_r <= '0;
       node_mag_r <= '0;
-      rep_least_r <= '0;
-      node_frozen_r <= '0;
     end else begin
-      if (step_go && step.node) begin
-        unique case (node_class)
-          NODE_RATE0: node_frozen_r <= NMAX_LOG'(1) << node_log;
-          NODE_REP: node_frozen_r <= (NMAX_LOG'(1) << node_log) - NMAX_LOG'(1);
-          NODE_SPC: node_frozen_r <= NMAX_LOG'(1);
-          default: node_frozen_r <= '0;
-        endcase
-      end
       if (leaf_valid) leaf_mag_r <= leaf_llr[0][LLR_W-2:0];
       if (sum_valid) node_mag_r <= (sum_first ? '0 : node_mag_r) + PM_W'(sum_mag);
-      if (upd_valid_r) rep_least_r <= (pen1_r[0] < pen0_r[0]) ? pen1_r[0] : pen0_r[0];
     end
   end
 
+  // a frozen leaf gives its magnitude, rate-0 and repetition nodes the sum over the node, an spc
+  // node its least reliable magnitude, and information leaves and rate-1 nodes nothing
   always_comb begin
-    check_frozen = '0;
     check_mag = '0;
     if (frozen_upd) begin
-      check_frozen = NMAX_LOG'(1);
       check_mag = PM_W'(leaf_mag_r);
     end else if (node_busy_r) begin
-      check_frozen = node_frozen_r;
       unique case (node_class)
         NODE_RATE0, NODE_REP: check_mag = node_mag_r;
         NODE_SPC: check_mag = PM_W'(node_least_mag);
@@ -534,30 +517,27 @@ module ht_sclcore
   end
 
   ht_sclline u_line (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_load       (pass_go),
-      .i_line       (i_pass_cfg.line),
-      .i_rerun      (i_pass_cfg.rerun),
-      .i_enable     (state_r == S_RUN || state_r == S_FINAL),
-      .i_size_log   (check_log),
-      .i_frozen     (check_frozen),
-      .i_mag        (check_mag),
-      .i_rep_least  (rep_least_r),
-      .i_mu         (cfg_r.mu),
-      .i_check      (chk_in),
-      .i_check_abort(!plain_seen_r && i_abort),
-      .i_check_depth(plain_seen_r ? depth_r : i_depth),
-      .i_pm         (i_pm),
-      .i_live       (i_live),
-      .o_busy       (line_busy),
-      .o_done       (line_done_check),
-      .o_in_line    (line_in_line),
-      .o_in_rerun   (line_in_rerun),
-      .o_stop       (line_go),
-      .o_hit        (line_hit),
-      .o_metric     (line_metric),
-      .o_depth      (line_depth)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (pass_go),
+      .i_line        (i_pass_cfg.line),
+      .i_rerun_offset(i_pass_cfg.rerun_offset),
+      .i_enable      (state_r == S_RUN || state_r == S_FINAL),
+      .i_mag         (check_mag),
+      .i_mu          (cfg_r.mu),
+      .i_check       (chk_in),
+      .i_check_abort (!plain_seen_r && i_abort),
+      .i_check_depth (plain_seen_r ? depth_r : i_depth),
+      .i_pm          (i_pm),
+      .i_live        (i_live),
+      .o_busy        (line_busy),
+      .o_done        (line_done_check),
+      .o_in_line     (line_in_line),
+      .o_in_rerun    (line_in_rerun),
+      .o_stop        (line_go),
+      .o_hit         (line_hit),
+      .o_metric      (line_metric),
+      .o_depth       (line_depth)
   );
 
   // the first crossing stops the walk, a fork in flight still completes

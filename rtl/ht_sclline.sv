@@ -5,20 +5,17 @@ module ht_sclline
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic  i_load,
-    input line_t i_line,
-    input line_t i_rerun,
-    input logic  i_enable,
+    input logic             i_load,
+    input line_t            i_line,
+    input logic  [PM_W-1:0] i_rerun_offset,
+    input logic             i_enable,
 
-    // mean channel llr magnitude of the candidate
+    // mean channel llr magnitude of the candidate, from the cycle after the load
     input logic [LLR_W-2:0] i_mu,
 
-    // the next leaf or node checked, set one cycle ahead of its check: leaves as a log, frozen
-    // leaves, and the llr magnitude of lane 0 over its frozen leaves
-    input logic [ STAGE_W-1:0] i_size_log,
-    input logic [NMAX_LOG-1:0] i_frozen,
-    input logic [    PM_W-1:0] i_mag,
-    input logic [    PM_W-1:0] i_rep_least,
+    // llr magnitude of lane 0 over the frozen leaves of the next leaf or node checked, set one
+    // cycle ahead of its check
+    input logic [PM_W-1:0] i_mag,
 
     // one check at the end of every leaf or node, in the cycle its metrics show
     input logic                      i_check,
@@ -43,6 +40,7 @@ module ht_sclline
   localparam int PART_W = 16;
   localparam int BOUND_W = 2 * PART_W;
   localparam int FRAC_W = 8;
+  localparam int SLOPE_W = 8;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
 
@@ -52,14 +50,14 @@ module ht_sclline
     return (b < a) ? b : a;
   endfunction
 
-  // rise of a bound over the next check
-  function automatic bound_t rise(input line_t word, input logic [STAGE_W-1:0] size_log);
-    return bound_t'(word.slope) << size_log;
+  // rise of a bound over the next check, slope times the frozen magnitudes
+  function automatic bound_t rise(input logic [SLOPE_W-1:0] slope, input logic [PM_W-1:0] mag);
+    return bound_t'(slope) * bound_t'(mag);
   endfunction
 
-  // bound at the start of a pass
-  function automatic bound_t base(input line_t word);
-    return bound_t'({word.offset, FRAC_W'(0)});
+  // bound at the start of a pass, offset times the mean channel magnitude
+  function automatic bound_t base(input logic [PM_W-1:0] offset, input logic [LLR_W-2:0] mu);
+    return bound_t'(offset) * bound_t'(mu);
   endfunction
 
   line_t [TESTS-1:0] word_r;
@@ -114,9 +112,9 @@ module ht_sclline
       base_due_r <= i_load;
       if (i_load) begin
         word_r[T_LINE]  <= i_line;
-        word_r[T_RERUN] <= i_rerun;
+        word_r[T_RERUN] <= '{offset: i_rerun_offset, slope: i_line.slope};
       end
-      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t], i_size_log);
+      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t].slope[SLOPE_W-1:0], i_mag);
     end
   end
 
@@ -138,7 +136,7 @@ module ht_sclline
       over_r <= '0;
     end else if (base_due_r) begin
       for (int t = 0; t < TESTS; t++) begin
-        {hi_r[t], lo_r[t]} <= base(word_r[t]);
+        {hi_r[t], lo_r[t]} <= base(word_r[t].offset, i_mu);
         carry_r[t] <= 1'b0;
         hi_add_r[t] <= '0;
         over_r[t] <= 1'b0;
@@ -233,20 +231,21 @@ module ht_sclline
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;
 
 `ifndef SYNTHESIS
-  // a shadow of the rule in plain integers, carried along the check stages
-  longint unsigned leaves_r;
+  // a shadow of the rule in plain integers: o mu plus the slope times the magnitudes summed so far
+  longint unsigned mag_total_r;
+  longint unsigned mu_r;
   line_t [TESTS-1:0] shadow_word_r;
   longint unsigned line_expect[TESTS];
   logic [PM_W-1:0] min_expect;
   longint unsigned line_expect_r[3][TESTS];
   logic [2:0][PM_W-1:0] min_expect_r;
-  logic [STAGE_W-1:0] size_log_r;
+  logic [PM_W-1:0] mag_r;
   logic [1:0] since_load_r;
 
   always_comb begin
     for (int t = 0; t < TESTS; t++) begin
-      line_expect[t] = 256 * longint'(shadow_word_r[t].offset)
-          + (leaves_r + (longint'(1) << size_log_r)) * longint'(shadow_word_r[t].slope);
+      line_expect[t] = longint'(shadow_word_r[t].offset) * mu_r
+          + (mag_total_r + longint'(mag_r)) * longint'(shadow_word_r[t].slope[SLOPE_W-1:0]);
     end
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
@@ -255,15 +254,16 @@ module ht_sclline
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       shadow_word_r[T_LINE]  <= i_line;
-      shadow_word_r[T_RERUN] <= i_rerun;
+      shadow_word_r[T_RERUN] <= '{offset: i_rerun_offset, slope: i_line.slope};
     end
-    if (!i_rst_n || i_load) leaves_r <= 0;
-    else if (i_check) leaves_r <= leaves_r + (longint'(1) << size_log_r);
+    if (base_due_r) mu_r <= longint'(i_mu);
+    if (!i_rst_n || i_load) mag_total_r <= 0;
+    else if (i_check) mag_total_r <= mag_total_r + longint'(mag_r);
     line_expect_r[2] <= line_expect_r[1];
     line_expect_r[1] <= line_expect_r[0];
     line_expect_r[0] <= line_expect;
     min_expect_r <= {min_expect_r[1:0], min_expect};
-    size_log_r <= i_size_log;
+    mag_r <= i_mag;
     if (!i_rst_n || i_load) since_load_r <= '0;
     else if (since_load_r != '1) since_load_r <= since_load_r + 1'b1;
   end
@@ -271,7 +271,7 @@ module ht_sclline
   for (genvar t = 0; t < TESTS; t++) begin : g_shadow
     a_line_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk2_valid_r && !over_r[t] |-> {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
+        chk2_valid_r |-> !over_r[t] && {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
     a_line_over :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chk2_valid_r |-> bound_over[t] == (line_expect_r[1][t] >= (longint'(1) << 24)));
@@ -280,14 +280,14 @@ module ht_sclline
         chk3_valid_r |-> chk3_cross_r[t] == (256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
   end
 
+  // the bound stays below 2^25, so the upper part never carries out
+  a_line_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk2_valid_r |-> line_expect_r[1][T_LINE] < (longint'(1) << 25)
+          && line_expect_r[1][T_RERUN] < (longint'(1) << 25));
   a_line_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
-  a_line_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves_r <= longint'(NMAX));
-  a_line_default :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      word_r[T_LINE] == line_t'(LINE_DEFAULT) |-> !o_stop);
   a_line_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> !o_stop);
   a_load_idle :

@@ -361,7 +361,7 @@ module ht_search_seq
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
           line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx],
-          rerun: i_hdr[pass_tag].rerun[pass_level_idx],
+          rerun_offset: i_hdr[pass_tag].rerun[pass_level_idx],
           mu: s_mu_r[pass_ptr_r]
       };
       rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
@@ -520,6 +520,8 @@ module ht_search_seq
       i_build_done_valid |-> s_valid_r[build_done_ptr_r] && s_build_sent_r[build_done_ptr_r]
       && !s_build_done_r[build_done_ptr_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> pass_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_valid && !i_result.in_line |-> i_result.crc_abort || i_result.line_abort);
 
   // a bank is never written while it is decoded
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
