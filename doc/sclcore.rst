@@ -171,8 +171,11 @@ earlier, with the next row still being fetched.
 
 The node sums are built in every lane (``ht_sclsum``) from the operand
 registers. The first cycle adds groups of 16 magnitudes, masked to the node's
-own entries, and the second adds the eight group sums. The core then adds the
-chunk into the penalty register, which is also the update register.
+own entries, and the second adds the eight group sums of each sign. In lane 0
+the second cycle also adds all sixteen group sums, the magnitude of every entry,
+for the metric line. The core then adds the chunk into the penalty register,
+which is also the update register, and the magnitude of lane 0 into its own
+register.
 
 A rate-1 or SPC node is loaded only when no metric-line check is in flight.
 Because a check can still stop the pass, the load waits for it, so that
@@ -314,14 +317,49 @@ later, when the line check of the same leaf or node has given ``in_line``.
 Metric line
 -----------
 
-``ht_sclline`` checks the line of ``i_pass_cfg.line`` at the end of every leaf
-and every node decoded whole, once its metric update shows on ``i_pm``. For a
-frozen leaf or a rate-0 node this is the cycle after the update is issued. For
-an information leaf, a repetition node and the bit batch of a rate-1 or SPC
-node it is the cycle of the answer, in which ``i_live`` holds every path of the
-new list, failed ones included, as the line compares the smallest metric of all
-paths. A check at a CRC abort only sets ``in_line``, because the abort takes
-precedence.
+``ht_sclline`` keeps two bounds for the pass: the line of ``i_pass_cfg.line``
+and the rerun bound, which has the same slope and the rerun offset of
+``i_pass_cfg.rerun_offset``. In the cycle after the pass handshake each bound is
+loaded with its offset times the mean channel magnitude ``mu`` of the bank
+(``i_pass_cfg.mu``), a product of 16 by 7 bits in that cycle alone. Every check
+raises both bounds by the slope (bits 7:0 of the line word) times ``F``, the
+magnitude that lane 0 saw over the frozen leaves of the leaf or node.
+
+.. list-table:: ``F`` of a check, from lane 0 before its fork
+   :header-rows: 1
+
+   * - Leaf or node
+     - ``F``
+     - Source
+   * - frozen leaf
+     - ``|alpha|``
+     - leaf LLR of lane 0, registered with the update
+   * - rate-0 node
+     - sum of ``|alpha_i|`` over the node
+     - the sum of all magnitudes that the node sums of lane 0 add in a
+       fourth level of their second stage, accumulated over the chunks
+   * - repetition node
+     - sum of ``|alpha_i|`` over the node
+     - as for rate-0
+   * - SPC node
+     - ``|alpha_q0|``
+     - least reliable magnitude of lane 0, registered by ``ht_sclnode`` as the
+       node starts
+   * - information leaf, rate-1 node
+     - 0
+     -
+
+The core presents ``F`` one cycle ahead of its check, when it is a choice among
+registers, and the unit registers the product of the slope and ``F`` (8 by 16
+bits) in that cycle, so that the check itself adds a registered rise.
+
+The line is checked at the end of every leaf and every node decoded whole, once
+its metric update shows on ``i_pm``. For a frozen leaf or a rate-0 node this is
+the cycle after the update is issued. For an information leaf, a repetition
+node and the bit batch of a rate-1 or SPC node it is the cycle of the answer,
+in which ``i_live`` holds every path of the new list, failed ones included, as
+the line compares the smallest metric of all paths. A check at a CRC abort only
+sets ``in_line`` and ``in_rerun``, because the abort takes precedence.
 
 The check is pipelined over four cycles, starting at the cycle V in which the
 metrics show.
@@ -331,41 +369,47 @@ metrics show.
 
    * - Cycle
      - Work
+   * - V - 1
+     - slope times ``F`` of the check registered for both bounds
    * - V
-     - dead lanes read as 65535, four pairwise minima, shifted slope added to
-       the lower part of the bound
+     - dead lanes read as 65535, four pairwise minima, rise added to the lower
+       part of each bound
    * - V + 1
-     - two minima, upper slope bits and carry added to the upper part
+     - two minima, upper rise bits and carry added to the upper part
    * - V + 2
-     - smallest metric ``M``, both remaining minima compared with the bound
+     - smallest metric ``M``, both remaining minima compared with both bounds
    * - V + 3
-     - first crossing of the pass stops the walk, ``in_line`` of the check
-       available
+     - first crossing of the line stops the walk, ``in_line`` and ``in_rerun``
+       of the check available
 
-The bound ``256 o + i s`` needs 26 bits. It is kept as a 16-bit lower part and
-a 10-bit upper part, loaded with ``256 o`` at the pass handshake. A node of
-``2^t`` leaves raises it by ``s << t``, which the unit registers one cycle ahead
-from the size that the core presents (``i_size_log``), so the add stays a single
-16-bit add. The carry of the lower part and the upper slope bits reach the upper
-part one cycle later. Because ``256 M`` exceeds the bound exactly when ``M``
+A bound stays below 2^25, because the offset term is below 2^23 and the slope
+times every frozen magnitude of a pass is below 2^24. It is kept as a 16-bit
+lower and a 16-bit upper part, and the carry of the lower part and the upper
+rise bits reach the upper part one cycle after the lower add, so every add is a
+single 16-bit add. Because ``256 M`` exceeds the bound exactly when ``M``
 exceeds the bound without its low eight bits, the compare is 16 bits wide and
-counts as crossed only while bits 25 and 24 of the bound are zero. Each check
-carries the depth of its leaf or node, so the result names the first one that
-crosses even when later frozen leaves have been updated meanwhile.
+counts as crossed only while bit 24 of the bound is zero. Each check carries
+the depth of its leaf or node, so the result names the first one that crosses
+even when later frozen leaves have been updated meanwhile.
 
-At the first crossing the sequencer is stopped. Steps already in the read and
-compute stages finish without issuing an update, and ``o_end`` is not sent.
-The result is registered as soon as the sorter is idle, which is in the same
-cycle when no update is in flight, one cycle later after a frozen-leaf update,
-and in the cycle of the answer when a fork is in flight. The answer of that
-fork is not applied. When ``o_end`` has already been sent, the core waits for
-``i_final_valid`` and reports the line abort in place of the final selection.
+At the first crossing of the line the sequencer is stopped. Steps already in
+the read and compute stages finish without issuing an update, and ``o_end`` is
+not sent. The result is registered as soon as the sorter is idle, which is in
+the same cycle when no update is in flight, one cycle later after a frozen-leaf
+update, and in the cycle of the answer when a fork is in flight. The answer of
+that fork is not applied. When ``o_end`` has already been sent, the core waits
+for ``i_final_valid`` and reports the line abort in place of the final
+selection.
+
+The rerun bound never stops a pass. Its test at the last check, at the end of
+the tree or at a CRC abort, is the result's ``in_rerun``, on which
+``ht_search`` decides the rerun of a list-2 pass. A line abort reports
+``in_rerun`` as zero.
 
 Without anything in flight, ``o_result_valid`` rises four cycles after V. An
 answer arrives at least four cycles after the check of the leaf or node before
 it started, so that check has finished and a CRC abort never hides the crossing
-of an earlier one. A line that is never crossed, such as 0xFFFF0000, changes
-neither a result nor a cycle count.
+of an earlier one.
 
 Clock gating
 ------------

@@ -108,7 +108,7 @@ module ht_bus
   // staging and doorbell
   logic queue_req;
   logic queue_doorbell;
-  logic [JOB_WORD_W-1:0] queue_word;
+  logic [SLOT_WORD_W-1:0] queue_word;
   logic [AXIL_DATA_W-1:0] queue_wdata;
   logic [3:0] queue_wstrb;
   logic queue_done;

@@ -7,7 +7,7 @@ module ht_bus_queue
     // staging writes and doorbells
     input  logic                   i_req,
     input  logic                   i_req_doorbell,
-    input  logic [ JOB_WORD_W-1:0] i_req_word,
+    input  logic [SLOT_WORD_W-1:0] i_req_word,
     input  logic [AXIL_DATA_W-1:0] i_req_wdata,
     input  logic [            3:0] i_req_wstrb,
     output logic                   o_req_done,
@@ -40,8 +40,7 @@ module ht_bus_queue
   localparam int RAM_ADDR_W = SLOT_W + SLOT_WORD_W;
   localparam int HDR_WORDS = JW_RESERVED;
   localparam int OPT_FIRST = JW_RNTI23;
-  localparam int OPT_WORDS = HDR_WORDS - OPT_FIRST + LEVELS;
-  localparam int OPT_RERUN = HDR_WORDS - OPT_FIRST;
+  localparam int OPT_WORDS = HDR_WORDS - OPT_FIRST;
   localparam int SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(4);
   localparam logic [SLOT_W:0] SLOTS_FULL = (SLOT_W + 1)'(SLOTS);
@@ -63,14 +62,11 @@ module ht_bus_queue
   endfunction
 
   // value of a word that was not written since its slot became the tail
-  function automatic logic [31:0] word_default(input logic [JOB_WORD_W-1:0] word);
+  function automatic logic [31:0] word_default(input logic [SLOT_WORD_W-1:0] word);
     for (int s = 0; s < 2; s++) begin
       for (int g = 0; g < LEVELS; g++) begin
-        if (word == JOB_WORD_W'(JW_LINE + LEVELS * s + g)) return LINE_DEFAULTS[s][g];
+        if (word == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) return LINE_DEFAULTS[s][g];
       end
-    end
-    for (int g = 0; g < LEVELS; g++) begin
-      if (word == JOB_WORD_W'(JW_RERUN + g)) return 32'(RERUN_DEFAULTS[g]);
     end
     return '0;
   endfunction
@@ -85,13 +81,8 @@ module ht_bus_queue
   logic [SLOTS-1:0][COUNT_W-1:0] slot_count_r;
   logic [SLOTS-1:0][OPT_WORDS-1:0] slot_opt_written_r;
 
-  // rerun words of every slot, in flops beside the ram
-  logic [SLOTS-1:0][LEVELS-1:0][AXIL_DATA_W-1:0] rerun_r;
-  logic [LEVELS-1:0][AXIL_DATA_W-1:0] rerun_tail;
-  logic [LEVEL_IDX_W-1:0] req_level;
-
   // tail staging state
-  logic [JOB_WORDS-1:0] written_r;
+  logic [SLOT_WORDS-1:0] written_r;
   logic [COUNT_W-2:0] stage_count_r;
   logic [2:0] stage_rnti_count_r;
   logic [3:0] stage_llr_low_r;
@@ -100,7 +91,6 @@ module ht_bus_queue
   req_state_e req_state_r;
   req_state_e req_state_nxt;
   logic [SLOT_WORD_W-1:0] req_word_r;
-  logic req_rerun_r;
   logic [AXIL_DATA_W-1:0] req_wdata_r;
   logic [3:0] req_wstrb_r;
   logic [AXIL_DATA_W-1:0] merged_r;
@@ -157,11 +147,9 @@ module ht_bus_queue
   logic job_start_d_r;
   job_hdr_t hdr_r;
 
-  assign tail_slot  = head_r + SLOT_W'(jobs_r);
-  assign next_slot  = head_r + SLOT_W'(started_r);
-  assign tail_free  = (jobs_r != SLOTS_FULL);
-  assign req_level  = LEVEL_IDX_W'(req_word_r);
-  assign rerun_tail = rerun_r[tail_slot];
+  assign tail_slot = head_r + SLOT_W'(jobs_r);
+  assign next_slot = head_r + SLOT_W'(started_r);
+  assign tail_free = (jobs_r != SLOTS_FULL);
 
   // request sequence
   always_comb begin
@@ -177,8 +165,8 @@ module ht_bus_queue
 
       RQ_STAGE: begin
         if (!tail_free) req_state_nxt = RQ_IDLE;
-        else if (req_wstrb_r != 4'hF && written_r[{req_rerun_r, req_word_r}]) begin
-          stage_read = !req_rerun_r;
+        else if (req_wstrb_r != 4'hF && written_r[req_word_r]) begin
+          stage_read = 1'b1;
           req_state_nxt = RQ_MERGE;
         end else req_state_nxt = RQ_WRITE;
       end
@@ -227,22 +215,15 @@ module ht_bus_queue
 
   always_ff @(posedge i_clk) begin
     if (req_state_r == RQ_IDLE && i_req) begin
-      req_word_r  <= i_req_word[SLOT_WORD_W-1:0];
+      req_word_r  <= i_req_word;
       req_wdata_r <= i_req_wdata;
       req_wstrb_r <= i_req_wstrb;
     end
     if (req_state_r == RQ_STAGE) begin
-      merged_r <= merge_bytes(word_default({req_rerun_r, req_word_r}), req_wdata_r, req_wstrb_r);
+      merged_r <= merge_bytes(word_default(req_word_r), req_wdata_r, req_wstrb_r);
     end else if (req_state_r == RQ_MERGE) begin
-      merged_r <=
-          merge_bytes(req_rerun_r ? rerun_tail[req_level] : ram_rdata, req_wdata_r, req_wstrb_r);
+      merged_r <= merge_bytes(ram_rdata, req_wdata_r, req_wstrb_r);
     end
-  end
-
-  // rerun words lie past the ram words of a slot, numbered from zero like them
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) req_rerun_r <= 1'b0;
-    else if (req_state_r == RQ_IDLE && i_req) req_rerun_r <= i_req_word >= JOB_WORD_W'(JW_RERUN);
   end
 
   // tail written flags and the fields the doorbell checks
@@ -253,14 +234,12 @@ module ht_bus_queue
       stage_rnti_count_r <= '0;
       stage_llr_low_r <= '0;
     end else if (stage_write) begin
-      written_r[{req_rerun_r, req_word_r}] <= 1'b1;
-      if (!req_rerun_r) begin
-        if (req_word_r == SLOT_WORD_W'(JW_SIZE)) begin
-          stage_count_r <= merged_r[COUNT_W-2:0];
-          stage_rnti_count_r <= merged_r[10:8];
-        end
-        if (req_word_r == SLOT_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[3:0];
+      written_r[req_word_r] <= 1'b1;
+      if (req_word_r == SLOT_WORD_W'(JW_SIZE)) begin
+        stage_count_r <= merged_r[COUNT_W-2:0];
+        stage_rnti_count_r <= merged_r[10:8];
       end
+      if (req_word_r == SLOT_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[3:0];
     end
   end
 
@@ -301,9 +280,7 @@ module ht_bus_queue
   always_ff @(posedge i_clk) begin
     if (commit) begin
       slot_count_r[tail_slot] <= COUNT_W'(stage_count_r);
-      slot_opt_written_r[tail_slot] <= {
-        written_r[JW_RERUN+:LEVELS], written_r[OPT_FIRST+:OPT_RERUN]
-      };
+      slot_opt_written_r[tail_slot] <= written_r[OPT_FIRST+:OPT_WORDS];
     end
   end
 
@@ -312,37 +289,13 @@ module ht_bus_queue
 
   // slot ram, staging first, which never holds the loader off for long because a
   // staging access is followed by at least two idle cycles of the slave
-  assign ld_grant = ld_issue_r && !stage_read && !(stage_write && !req_rerun_r);
+  assign ld_grant = ld_issue_r && !stage_read && !stage_write;
 
   always_comb begin
-    ram_en = stage_read || (stage_write && !req_rerun_r) || ld_grant;
-    ram_we = stage_write && !req_rerun_r;
+    ram_en = stage_read || stage_write || ld_grant;
+    ram_we = stage_write;
     if (stage_read || stage_write) ram_addr = {tail_slot, req_word_r};
     else ram_addr = {ld_slot_r, ld_word_r};
-  end
-
-  // rerun words, one clock gate a slot, clocked in reset as well so that they start from zero
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rerun
-    logic gclk;
-    logic write;
-    logic [LEVELS-1:0][AXIL_DATA_W-1:0] words_r;
-
-    assign write = stage_write && req_rerun_r && tail_slot == SLOT_W'(slot);
-
-    ht_clkgate #(
-        .FLOPS(LEVELS * AXIL_DATA_W)
-    ) u_gate (
-        .i_clk (i_clk),
-        .i_en  (write || !i_rst_n),
-        .o_gclk(gclk)
-    );
-
-    always_ff @(posedge gclk) begin
-      if (!i_rst_n) words_r <= '0;
-      else if (write) words_r[req_level] <= merged_r;
-    end
-
-    assign rerun_r[slot] = words_r;
   end
 
   ht_ram_sp #(
@@ -454,32 +407,22 @@ module ht_bus_queue
 
   // header fields as their words return
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hdr_r <= '0;
-    end else begin
-      if (start) begin
-        hdr_r.cand_count <= slot_count_r[next_slot];
-        for (int g = 0; g < LEVELS; g++) begin
-          hdr_r.rerun[g] <= slot_opt_written_r[next_slot][OPT_RERUN+g] ?
-              rerun_r[next_slot][g][PM_W-1:0] : RERUN_DEFAULTS[g];
-        end
-      end
+    if (start) hdr_r.cand_count <= slot_count_r[next_slot];
 
-      if (ld_data_r) begin
-        unique case (ld_data_word_r)
-          SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[31:0] <= ram_rdata;
-          SLOT_WORD_W'(JW_LLR_HI): hdr_r.llr_base[AXI_ADDR_W-1:32] <= ram_rdata[AXI_ADDR_W-33:0];
-          SLOT_WORD_W'(JW_SIZE): hdr_r.rnti_count <= ram_rdata[10:8];
-          SLOT_WORD_W'(JW_RNTI01): hdr_r.rnti[1:0] <= ram_rdata;
-          SLOT_WORD_W'(JW_RNTI23): hdr_r.rnti[3:2] <= ld_opt_written_r[0] ? ram_rdata : '0;
-          default: ;
-        endcase
-        for (int s = 0; s < 2; s++) begin
-          for (int g = 0; g < LEVELS; g++) begin
-            if (ld_data_word_r == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) begin
-              hdr_r.line[s][g] <= ld_opt_written_r[JW_LINE-OPT_FIRST+LEVELS*s+g] ? ram_rdata :
-                  LINE_DEFAULTS[s][g];
-            end
+    if (ld_data_r) begin
+      unique case (ld_data_word_r)
+        SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[31:0] <= ram_rdata;
+        SLOT_WORD_W'(JW_LLR_HI): hdr_r.llr_base[AXI_ADDR_W-1:32] <= ram_rdata[AXI_ADDR_W-33:0];
+        SLOT_WORD_W'(JW_SIZE): hdr_r.rnti_count <= ram_rdata[10:8];
+        SLOT_WORD_W'(JW_RNTI01): hdr_r.rnti[1:0] <= ram_rdata;
+        SLOT_WORD_W'(JW_RNTI23): hdr_r.rnti[3:2] <= ld_opt_written_r[0] ? ram_rdata : '0;
+        default: ;
+      endcase
+      for (int s = 0; s < 2; s++) begin
+        for (int g = 0; g < LEVELS; g++) begin
+          if (ld_data_word_r == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) begin
+            hdr_r.line[s][g] <= ld_opt_written_r[JW_LINE-OPT_FIRST+LEVELS*s+g] ? ram_rdata :
+                LINE_DEFAULTS[s][g];
           end
         end
       end
@@ -511,10 +454,6 @@ module ht_bus_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_start |-> !start);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stage_read || stage_write) |-> tail_free);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_read |-> !req_rerun_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req && !i_req_doorbell |-> i_req_word < JOB_WORD_W'(JOB_WORDS)
-        && i_req_word != JOB_WORD_W'(JW_RESERVED));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_size != '0 |-> {1'b0, rsv_r} < i_ring_span || i_ring_clear);
 `endif

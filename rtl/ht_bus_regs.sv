@@ -30,7 +30,7 @@ module ht_bus_regs
     // staging and doorbell requests to the queue
     output logic                   o_queue_req,
     output logic                   o_queue_doorbell,
-    output logic [ JOB_WORD_W-1:0] o_queue_word,
+    output logic [SLOT_WORD_W-1:0] o_queue_word,
     output logic [AXIL_DATA_W-1:0] o_queue_wdata,
     output logic [            3:0] o_queue_wstrb,
     input  logic                   i_queue_done,
@@ -65,7 +65,6 @@ module ht_bus_regs
   localparam int BASE_HI_W = AXI_ADDR_W - 32;
   localparam int WORD_ADDR_W = AXIL_ADDR_W - 2;
   localparam logic [RING_IDX_W-1:0] SIZE_LIMIT = RING_IDX_W'(RING_SIZE_MAX);
-  localparam logic [WORD_ADDR_W-1:0] JOB_BASE_WORD = REG_JOB_BASE[AXIL_ADDR_W-1:2];
 
   typedef enum logic [3:0] {
     WK_NONE,
@@ -101,19 +100,11 @@ module ht_bus_regs
     return page == REG_JOB_BASE[AXIL_ADDR_W-1:SLOT_WORD_W+2];
   endfunction
 
-  // job words past the slot ram, right behind the first 64
-  function automatic logic in_rerun_window(input logic [WORD_ADDR_W-1:0] word_addr);
-    logic [WORD_ADDR_W-1:0] word;
-    word = word_addr - JOB_BASE_WORD;
-    return word >= WORD_ADDR_W'(JW_RERUN) && word < WORD_ADDR_W'(JOB_WORDS);
-  endfunction
-
   function automatic write_kind_e write_kind(input logic [WORD_ADDR_W-1:0] word_addr,
                                              input logic [3:0] strb);
     if (in_job_window(word_addr[WORD_ADDR_W-1:SLOT_WORD_W])) begin
       return (word_addr[SLOT_WORD_W-1:0] == SLOT_WORD_W'(JW_RESERVED)) ? WK_DECERR : WK_JOB;
     end
-    if (in_rerun_window(word_addr)) return WK_JOB;
     unique case ({
       word_addr, 2'b00
     })
@@ -293,7 +284,7 @@ module ht_bus_regs
   end
 
   assign o_queue_doorbell = (wr_kind_r == WK_DOORBELL);
-  assign o_queue_word = JOB_WORD_W'(awaddr_r - JOB_BASE_WORD);
+  assign o_queue_word = awaddr_r[SLOT_WORD_W-1:0];
   assign o_queue_wdata = wdata_r;
   assign o_queue_wstrb = wstrb_r;
 
@@ -391,7 +382,7 @@ module ht_bus_regs
     read_resp = RESP_OKAY;
     if (in_job_window(araddr_r[WORD_ADDR_W-1:SLOT_WORD_W])) begin
       if (araddr_r[SLOT_WORD_W-1:0] == SLOT_WORD_W'(JW_RESERVED)) read_resp = RESP_DECERR;
-    end else if (!in_rerun_window(araddr_r)) begin
+    end else begin
       unique case ({
         araddr_r, 2'b00
       })
@@ -467,7 +458,7 @@ module ht_bus_regs
   function automatic logic unmapped(input logic [WORD_ADDR_W-1:0] word_addr);
     logic [AXIL_ADDR_W-1:0] addr;
     addr = {word_addr, 2'b00};
-    if (addr >= REG_JOB_BASE && addr < REG_JOB_BASE + 12'(4 * JOB_WORDS))
+    if (addr >= REG_JOB_BASE && addr < REG_JOB_BASE + 12'h100)
       return addr == REG_JOB_BASE + 12'(4 * JW_RESERVED);
     return !(addr inside {REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_DOORBELL,
         REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_WR, REG_RING_RD, REG_RING_RSV,

@@ -117,11 +117,6 @@ package ht_pkg;
   localparam int JW_LINE = 5;
   localparam int JW_RESERVED = 15;
   localparam int JW_CAND = 16;
-  localparam int JW_RERUN = SLOT_WORDS;
-
-  // rerun words are held in flops beside the slot ram, so the window runs past one slot
-  localparam int JOB_WORDS = JW_RERUN + LEVELS;
-  localparam int JOB_WORD_W = $clog2(JOB_WORDS);
 
   // irq status bits
   localparam int IRQ_DONE = 0;
@@ -174,38 +169,30 @@ package ht_pkg;
     logic [CCE_W-1:0] first_cce;
   } cand_word_t;
 
-  // metric line word of a job, the slope in bits 7:0 and bits 15:8 reserved
+  // metric line word of a job; the rerun offset in units of 64 is read from list-2 words only
   typedef struct packed {
     logic [15:0] offset;
-    logic [15:0] slope;
+    logic [7:0]  rerun;
+    logic [7:0]  slope;
   } line_t;
 
   // by list size (0 for 2, 1 for 8) and level, set to keep every DCI from 2 dB above the 1% BLER
   // point of its level; listed from list size 8 and from level 16, as packed arrays are
   localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{
       '{
-          '{offset: 16'd6870, slope: 16'd68},
-          '{offset: 16'd7904, slope: 16'd46},
-          '{offset: 16'd12445, slope: 16'd42},
-          '{offset: 16'd1405, slope: 16'd64},
-          '{offset: 16'd122, slope: 16'd68}
+          '{offset: 16'd6870, rerun: 8'd0, slope: 8'd68},
+          '{offset: 16'd7904, rerun: 8'd0, slope: 8'd46},
+          '{offset: 16'd12445, rerun: 8'd0, slope: 8'd42},
+          '{offset: 16'd1405, rerun: 8'd0, slope: 8'd64},
+          '{offset: 16'd122, rerun: 8'd0, slope: 8'd68}
       },
       '{
-          '{offset: 16'd6630, slope: 16'd70},
-          '{offset: 16'd7907, slope: 16'd46},
-          '{offset: 16'd4749, slope: 16'd87},
-          '{offset: 16'd1750, slope: 16'd61},
-          '{offset: 16'd86, slope: 16'd81}
+          '{offset: 16'd6630, rerun: 8'd0, slope: 8'd70},
+          '{offset: 16'd7907, rerun: 8'd0, slope: 8'd46},
+          '{offset: 16'd4749, rerun: 8'd35, slope: 8'd87},
+          '{offset: 16'd1750, rerun: 8'd1, slope: 8'd61},
+          '{offset: 16'd86, rerun: 8'd1, slope: 8'd81}
       }
-  };
-
-  // rerun offset of a list-2 pass by level
-  localparam logic [LEVELS-1:0][PM_W-1:0] RERUN_DEFAULTS = '{
-      16'd0,
-      16'd0,
-      16'd2218,
-      16'd67,
-      16'd67
   };
 
   // job header handed to the search unit at job start
@@ -215,7 +202,6 @@ package ht_pkg;
     logic [RNTI_COUNT_W-1:0] rnti_count;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t [1:0][LEVELS-1:0] line;
-    logic [LEVELS-1:0][PM_W-1:0] rerun;
   } job_hdr_t;
 
   // statistics of one job

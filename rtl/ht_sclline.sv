@@ -41,6 +41,7 @@ module ht_sclline
   localparam int BOUND_W = 2 * PART_W;
   localparam int FRAC_W = 8;
   localparam int SLOPE_W = 8;
+  localparam logic [PM_W-1:0] OPEN_OFFSET = '1;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
 
@@ -61,6 +62,7 @@ module ht_sclline
   endfunction
 
   line_t [TESTS-1:0] word_r;
+  logic open_r;
   logic base_due_r;
   logic [TESTS-1:0][BOUND_W-1:0] rise_r;
   logic [LIST-1:0][PM_W-1:0] check_pm;
@@ -106,15 +108,17 @@ module ht_sclline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_r <= '0;
+      open_r <= 1'b0;
       base_due_r <= 1'b0;
       rise_r <= '0;
     end else begin
       base_due_r <= i_load;
       if (i_load) begin
-        word_r[T_LINE]  <= i_line;
-        word_r[T_RERUN] <= '{offset: i_rerun_offset, slope: i_line.slope};
+        word_r[T_LINE] <= i_line;
+        word_r[T_RERUN] <= '{offset: i_rerun_offset, rerun: '0, slope: i_line.slope};
+        open_r <= i_line.offset == OPEN_OFFSET;
       end
-      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t].slope[SLOPE_W-1:0], i_mag);
+      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t].slope, i_mag);
     end
   end
 
@@ -199,7 +203,7 @@ module ht_sclline
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
         for (int t = 0; t < TESTS; t++) begin
-          chk3_cross_r[t] <= !bound_over[t] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
+          chk3_cross_r[t] <= !open_r && !bound_over[t] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
         end
       end
     end
@@ -245,7 +249,7 @@ module ht_sclline
   always_comb begin
     for (int t = 0; t < TESTS; t++) begin
       line_expect[t] = longint'(shadow_word_r[t].offset) * mu_r
-          + (mag_total_r + longint'(mag_r)) * longint'(shadow_word_r[t].slope[SLOPE_W-1:0]);
+          + (mag_total_r + longint'(mag_r)) * longint'(shadow_word_r[t].slope);
     end
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
@@ -254,7 +258,7 @@ module ht_sclline
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       shadow_word_r[T_LINE]  <= i_line;
-      shadow_word_r[T_RERUN] <= '{offset: i_rerun_offset, slope: i_line.slope};
+      shadow_word_r[T_RERUN] <= '{offset: i_rerun_offset, rerun: '0, slope: i_line.slope};
     end
     if (base_due_r) mu_r <= longint'(i_mu);
     if (!i_rst_n || i_load) mag_total_r <= 0;
@@ -277,7 +281,8 @@ module ht_sclline
         chk2_valid_r |-> bound_over[t] == (line_expect_r[1][t] >= (longint'(1) << 24)));
     a_line_cross :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk3_valid_r |-> chk3_cross_r[t] == (256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
+        chk3_valid_r |-> chk3_cross_r[t] == (shadow_word_r[T_LINE].offset != OPEN_OFFSET
+            && 256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
   end
 
   // the bound stays below 2^25, so the upper part never carries out

@@ -80,6 +80,7 @@ module ht_search_seq
   localparam int LOADS_AHEAD = 2;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(2'b11);
   localparam logic [LIST-1:0] LANES_L8 = '1;
+  localparam int RERUN_UNIT_W = 6;
 
   // candidate waiting for its load and a bank
   logic d_valid_r;
@@ -361,7 +362,7 @@ module ht_search_seq
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
           line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx],
-          rerun_offset: i_hdr[pass_tag].rerun[pass_level_idx],
+          rerun_offset: PM_W'({i_hdr[pass_tag].line[0][pass_level_idx].rerun, RERUN_UNIT_W'(0)}),
           mu: s_mu_r[pass_ptr_r]
       };
       rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
