@@ -55,20 +55,19 @@ meet in the pipeline.
    * - write
      - saturating add and write into the bank
 
-The unit also keeps the sum of the magnitudes of the ``N`` bank entries, which
-starts at ``127 N`` for shortening and at zero otherwise. Each group written
-adds the magnitudes it writes and removes those the entries held before, the
-fill value or, when combining, the old block. Three stages follow the write:
-the new values are registered with the old magnitudes summed in fours, the new
-magnitudes are summed in fours and the old ones in full, and the difference of
-the group is formed. The difference is then added to the sum. ``o_done_mu`` is
-the sum shifted right by ``log2 N``, the mean channel magnitude that travels
-with the bank to the decoding passes.
-
-At full input rate a candidate takes ``7 L + 9`` cycles from the start
-handshake to ``o_done_valid``, one more when its last group is partial, so 121
+At full input rate a candidate takes ``7 L + 6`` cycles from the start
+handshake to ``o_done_valid``, one more when its last group is partial, so 118
 cycles for ``E`` = 1,728. ``o_done_error`` is the OR of the chunk error flags
 of the candidate.
+
+Beside the realigner the unit sums the magnitudes of the ``E`` channel LLRs as
+they are taken (-32 read as -31, the four unused lanes of the last chunk of a
+CCE left out): the registered chunk is summed in fours, then the four sums, and
+the chunk sum is added to a 16-bit total. ``o_done_mu`` is the total shifted
+right by ``MU_SHIFT`` + log2 ``L``, the channel magnitude ``mu`` of the
+candidate (0 to 52). The shift is taken at the start from ``E``, whose power of
+two above is ``128 L``. The sum is complete before the done handshake, and
+``ht_search`` keeps ``mu`` with the bank slot for every pass of the candidate.
 
 Sizes
 ~~~~~
@@ -83,11 +82,9 @@ Clocking and reads
 Each channel bank is 512 entries of 8 bits in flops behind its own clock gate,
 enabled by ``i_bank_gate_en``. The read register of ``o_rd_data`` (1,024
 flops) is clocked only in cycles with ``i_rd_en`` and during reset, and the
-pipeline from intake to the magnitude sum (971 flops, the 748 of the
-synthesized netlist and the 223 of the sum stages added since) only while a
-candidate is between its start and done handshakes and during reset. The
-magnitude sum itself (16 flops) is not gated. Entries from ``N`` on hold the
-fill value.
+pipeline from intake to write (748 flops in the synthesized netlist) only
+while a candidate is between its start and done handshakes. Entries from ``N``
+on hold the fill value.
 
 Table build
 -----------

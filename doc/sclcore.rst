@@ -318,12 +318,15 @@ Metric line
 -----------
 
 ``ht_sclline`` keeps two bounds for the pass: the line of ``i_pass_cfg.line``
-and the rerun bound, which has the same slope and the rerun offset of
-``i_pass_cfg.rerun_offset``. In the cycle after the pass handshake each bound is
-loaded with its offset times the mean channel magnitude ``mu`` of the bank
-(``i_pass_cfg.mu``), a product of 16 by 7 bits in that cycle alone. Every check
-raises both bounds by the slope (bits 7:0 of the line word) times ``F``, the
-magnitude that lane 0 saw over the frozen leaves of the leaf or node.
+and the rerun bound, which has the same slope and the rerun offset
+``i_pass_cfg.rerun_offset``, which ``ht_search`` forms as ``RERUN_UNIT`` times
+the rerun field of the list-2 line word of the level. In the cycle after the
+pass handshake each bound is loaded with its offset times the channel magnitude
+``mu`` of the candidate (``i_pass_cfg.mu``), a product of 16 by 6 bits in that
+cycle alone. Every check raises both bounds by the slope (bits 7:0 of the line
+word) times ``F``, the magnitude that lane 0 saw over the frozen leaves of the
+leaf or node. A line word whose offset is ``LINE_OPEN`` leaves both bounds
+uncrossed.
 
 .. list-table:: ``F`` of a check, from lane 0 before its fork
    :header-rows: 1
@@ -382,7 +385,7 @@ metrics show.
      - first crossing of the line stops the walk, ``in_line`` and ``in_rerun``
        of the check available
 
-A bound stays below 2^25, because the offset term is below 2^23 and the slope
+A bound stays below 2^25, because the offset term is below 2^22 and the slope
 times every frozen magnitude of a pass is below 2^24. It is kept as a 16-bit
 lower and a 16-bit upper part, and the carry of the lower part and the upper
 rise bits reach the upper part one cycle after the lower add, so every add is a

@@ -95,7 +95,8 @@ set by the adaptive list below.
    * - build start (``o_build_*``, bank ``b``)
      - slot filled, earlier slots started
    * - pass (``o_pass_*``, bank ``b``)
-     - recovery and build done, no bus error, decoder idle
+     - recovery and build done, no bus error, decoder idle; ``mu`` of the
+       recovery done handshake, kept with the slot, goes with every pass
    * - rerun (``o_pass_*``, bank ``b``)
      - result handshake of its list-2 pass with a rerun due
    * - bus-error record
@@ -113,7 +114,9 @@ Adaptive list
 -------------
 
 With ``ADAPTIVE_EN = 1`` the first pass of a candidate runs at list size 2
-(``list8`` = 0) with the list-2 line of its level. Its result decides whether
+(``list8`` = 0) with the list-2 line of its level and the rerun offset of that
+word (``RERUN_UNIT`` times its rerun field), on which the core reports the
+rerun test as ``in_rerun``. Its result decides whether
 the candidate is rerun at list size 8 with the list-8 line of its level, on the
 same bank slot, as given below. With ``ADAPTIVE_EN = 0`` every candidate has one
 pass, at list size 8 with the list-8 line.
@@ -133,9 +136,9 @@ on while the rerun is decoded.
      - final, found
    * - line abort
      - final, not found
-   * - not found at the last leaf or CRC abort, ``in_line`` = 1
+   * - not found at the last leaf or CRC abort, ``in_rerun`` = 1
      - rerun at list size 8
-   * - not found at the last leaf or CRC abort, ``in_line`` = 0
+   * - not found at the last leaf or CRC abort, ``in_rerun`` = 0
      - final, not found
 
 Results

@@ -122,7 +122,8 @@ package ht_pkg;
   localparam int IRQ_DONE = 0;
   localparam int IRQ_ERROR = 1;
 
-  // line word that never ends a pass
+  // line word that turns the metric test off, and the value a partial write to an unwritten line
+  // word starts from
   localparam logic [31:0] LINE_DEFAULT = 32'hFFFF_0000;
 
   // largest node of each class decoded whole, as log2 of its size; rate-0 nodes have no limit
@@ -169,31 +170,29 @@ package ht_pkg;
     logic [CCE_W-1:0] first_cce;
   } cand_word_t;
 
-  // metric line word of a job; the rerun offset in units of 64 is read from list-2 words only
+  // metric line word of a job, the rerun field read from list-2 words only
   typedef struct packed {
     logic [15:0] offset;
     logic [7:0]  rerun;
     logic [7:0]  slope;
   } line_t;
 
-  // by list size (0 for 2, 1 for 8) and level, set to keep every DCI from 2 dB above the 1% BLER
-  // point of its level; listed from list size 8 and from level 16, as packed arrays are
+  // by list size (0 for 2, 1 for 8) and level, the words of unwritten line words; listed from
+  // list size 8 and from level 16, as packed arrays are
   localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{
-      '{
-          '{offset: 16'd6870, rerun: 8'd0, slope: 8'd68},
-          '{offset: 16'd7904, rerun: 8'd0, slope: 8'd46},
-          '{offset: 16'd12445, rerun: 8'd0, slope: 8'd42},
-          '{offset: 16'd1405, rerun: 8'd0, slope: 8'd64},
-          '{offset: 16'd122, rerun: 8'd0, slope: 8'd68}
-      },
-      '{
-          '{offset: 16'd6630, rerun: 8'd0, slope: 8'd70},
-          '{offset: 16'd7907, rerun: 8'd0, slope: 8'd46},
-          '{offset: 16'd4749, rerun: 8'd35, slope: 8'd87},
-          '{offset: 16'd1750, rerun: 8'd1, slope: 8'd61},
-          '{offset: 16'd86, rerun: 8'd1, slope: 8'd81}
-      }
+      '{32'h20CB_0044, 32'h1EBC_0025, 32'h1AC7_0021, 32'h026E_0042, 32'h01F4_0007},
+      '{32'h1FA8_0046, 32'h1DC5_0028, 32'h083E_0F57, 32'h02DC_0043, 32'h026E_0903}
   };
+
+  // an offset that never ends a pass and always passes the rerun test
+  localparam logic [15:0] LINE_OPEN = 16'hFFFF;
+
+  // rerun offset per unit of the rerun field of a list-2 line word
+  localparam int RERUN_UNIT = 64;
+
+  // the channel magnitude mu is the sum of |e_k| shifted right by MU_SHIFT + log2 L
+  localparam int MU_SHIFT = 6;
+  localparam int MU_W = 6;
 
   // job header handed to the search unit at job start
   typedef struct packed {
@@ -255,7 +254,7 @@ package ht_pkg;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
     line_t line;
     logic [PM_W-1:0] rerun_offset;
-    logic [LLR_W-2:0] mu;
+    logic [MU_W-1:0] mu;
   } pass_cfg_t;
 
   // crc24c generator without its x^24 term

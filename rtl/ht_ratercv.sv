@@ -17,10 +17,10 @@ module ht_ratercv
     input  logic               i_llr_error,
 
     // bank written
-    output logic             o_done_valid,
-    input  logic             i_done_ready,
-    output logic             o_done_error,
-    output logic [LLR_W-2:0] o_done_mu,
+    output logic            o_done_valid,
+    input  logic            i_done_ready,
+    output logic            o_done_error,
+    output logic [MU_W-1:0] o_done_mu,
 
     // decoder read port, data one cycle after the request
     input  logic                                     i_rd_en,
@@ -44,12 +44,14 @@ module ht_ratercv
   localparam int ROW_ENTRY_W = $clog2(BANK_ROW_LLRS);
   localparam logic [LLR_W-1:0] LLR_SHORTENED = LLR_W'(LLR_MAX);
   localparam logic [LLR_IN_W-1:0] LLR_IN_MIN = {1'b1, {(LLR_IN_W - 1) {1'b0}}};
-  localparam int MAG_W = LLR_W - 1;
+  localparam int MAG_W = LLR_IN_W - 1;
   localparam int QUAD = 4;
   localparam int QUADS = LANES / QUAD;
   localparam int QUAD_W = MAG_W + $clog2(QUAD);
-  localparam int GROUP_SUM_W = MAG_W + LANE_W;
-  localparam int MAG_SUM_W = MAG_W + NMAX_LOG;
+  localparam int CHUNK_SUM_W = MAG_W + LANE_W;
+  localparam int CHAN_SUM_W = MAG_W + E_W;
+  localparam int MU_SHIFT_W = 4;
+  localparam logic [MU_SHIFT_W-1:0] E_LOG_L1 = MU_SHIFT_W'($clog2(CCE_LLRS));
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -59,19 +61,6 @@ module ht_ratercv
   } state_e;
 
   typedef logic [LANES-1:0][LLR_W-1:0] group_t;
-
-  function automatic logic [MAG_W-1:0] magnitude(input logic [LLR_W-1:0] x);
-    return x[LLR_W-1] ? MAG_W'(-x) : x[MAG_W-1:0];
-  endfunction
-
-  function automatic logic [QUAD_W-1:0] quad_sum(input logic [QUAD-1:0][MAG_W-1:0] mag);
-    return (QUAD_W'(mag[0]) + QUAD_W'(mag[1])) + (QUAD_W'(mag[2]) + QUAD_W'(mag[3]));
-  endfunction
-
-  function automatic logic [GROUP_SUM_W-1:0] group_sum(input logic [QUADS-1:0][QUAD_W-1:0] part);
-    return (GROUP_SUM_W'(part[0]) + GROUP_SUM_W'(part[1]))
-        + (GROUP_SUM_W'(part[2]) + GROUP_SUM_W'(part[3]));
-  endfunction
 
   function automatic logic [LLR_W-1:0] sat_add(input logic [LLR_W-1:0] a,
                                                input logic [LLR_W-1:0] b);
@@ -104,6 +93,14 @@ module ht_ratercv
   logic pipe_busy;
   logic work_clk;
   group_t chunk_llr;
+
+  // sum of the channel magnitudes of the candidate, in fours, then by chunk
+  logic [MU_SHIFT_W-1:0] mu_shift_r;
+  logic e1_valid_r;
+  logic [QUADS-1:0][QUAD_W-1:0] e1_quad_r;
+  logic e2_valid_r;
+  logic [CHUNK_SUM_W-1:0] e2_chunk_r;
+  logic [CHAN_SUM_W-1:0] chan_sum_r;
 
   // input register
   logic a_valid_r;
@@ -150,18 +147,6 @@ module ht_ratercv
   logic [NMAX-1:0] write_en;
   logic [NMAX-1:0][LLR_W-1:0] write_data;
 
-  // magnitude sum of the bank as written, each group adding its new and removing its old magnitudes
-  logic [QUADS-1:0][QUAD_W-1:0] old_quad;
-  logic m1_valid_r;
-  group_t m1_new_r;
-  logic [QUADS-1:0][QUAD_W-1:0] m1_old_r;
-  logic m2_valid_r;
-  logic [QUADS-1:0][QUAD_W-1:0] m2_new_r;
-  logic [GROUP_SUM_W-1:0] m2_old_r;
-  logic m3_valid_r;
-  logic [GROUP_SUM_W:0] m3_diff_r;
-  logic [MAG_SUM_W-1:0] mag_sum_r;
-
   // banks
   logic [1:0] bank_clk;
   logic [1:0][NMAX-1:0][LLR_W-1:0] bank_llr;
@@ -180,8 +165,8 @@ module ht_ratercv
   assign chunk_last = (left_r == E_W'(chunk_llrs));
   assign pos_mask = (POS_W'(1) << n_log_r) - 1'b1;
   assign pos_sum = pos_r + POS_W'(chunk_llrs);
-  assign pipe_busy = a_valid_r || flush_r || b_valid_r || c_valid_r || d_valid_r || m1_valid_r
-      || m2_valid_r || m3_valid_r;
+  assign pipe_busy = a_valid_r || flush_r || b_valid_r || c_valid_r || d_valid_r || e1_valid_r
+      || e2_valid_r;
 
   // the 6-bit value -32 is read as -31
   always_comb begin
@@ -272,17 +257,12 @@ module ht_ratercv
             d_old_r,
             d_block_r,
             d_half_r,
-            d_quarter_r,
-            m1_new_r,
-            m1_old_r,
-            m2_new_r,
-            m2_old_r,
-            m3_diff_r
+            d_quarter_r
           }
       ) - 116)
   ) u_work_gate (
       .i_clk (i_clk),
-      .i_en  (state_r != S_IDLE || !i_rst_n),
+      .i_en  (state_r != S_IDLE),
       .o_gclk(work_clk)
   );
 
@@ -300,6 +280,44 @@ module ht_ratercv
       a_last_r <= chunk_last;
     end
   end
+
+  // channel magnitudes, the last four lanes of the last chunk of a cce left out; the values are
+  // already limited to -31 .. 31
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mu_shift_r <= '0;
+      e1_valid_r <= 1'b0;
+      e1_quad_r  <= '0;
+      e2_valid_r <= 1'b0;
+      e2_chunk_r <= '0;
+      chan_sum_r <= '0;
+    end else begin
+      if (start_fire) mu_shift_r <= MU_SHIFT_W'(MU_SHIFT) + ceil_log2(i_start_code.e) - E_LOG_L1;
+      e1_valid_r <= a_valid_r;
+      e2_valid_r <= e1_valid_r;
+      if (a_valid_r) begin
+        for (int q = 0; q < QUADS; q++) begin
+          logic [QUAD-1:0][MAG_W-1:0] mag;
+          for (int i = 0; i < QUAD; i++) begin
+            logic [LLR_W-1:0] llr;
+            llr = a_llr_r[q*QUAD+i];
+            mag[i] = (a_full_r || q * QUAD + i < LAST_CHUNK_LLRS) ?
+                (llr[LLR_W-1] ? MAG_W'(-llr) : llr[MAG_W-1:0]) : '0;
+          end
+          e1_quad_r[q] <= (QUAD_W'(mag[0]) + QUAD_W'(mag[1])) + (QUAD_W'(mag[2]) + QUAD_W'(mag[3]));
+        end
+      end
+      if (e1_valid_r) begin
+        e2_chunk_r <= (CHUNK_SUM_W'(e1_quad_r[0]) + CHUNK_SUM_W'(e1_quad_r[1]))
+            + (CHUNK_SUM_W'(e1_quad_r[2]) + CHUNK_SUM_W'(e1_quad_r[3]));
+      end
+      if (init_r) chan_sum_r <= '0;
+      else if (e2_valid_r) chan_sum_r <= chan_sum_r + CHAN_SUM_W'(e2_chunk_r);
+    end
+  end
+
+  // e is 108 L, so log2 L is the log of the power of two that e rounds up to, less that of 108
+  assign o_done_mu = MU_W'(chan_sum_r >> mu_shift_r);
 
   // realign chunks onto groups of 16 y positions
   assign phase = a_pos_r[LANE_W-1:0];
@@ -416,57 +434,6 @@ module ht_ratercv
     end
   end
 
-  // magnitude sum: old magnitudes of a group summed in fours here, new ones one stage later
-  always_comb begin
-    for (int q = 0; q < QUADS; q++) begin
-      logic [QUAD-1:0][MAG_W-1:0] mag;
-      for (int i = 0; i < QUAD; i++) mag[i] = magnitude(d_add_r ? d_old_r[q*QUAD+i] : fill_r);
-      old_quad[q] = quad_sum(mag);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      m1_valid_r <= 1'b0;
-      m2_valid_r <= 1'b0;
-      m3_valid_r <= 1'b0;
-    end else begin
-      m1_valid_r <= d_valid_r;
-      m2_valid_r <= m1_valid_r;
-      m3_valid_r <= m2_valid_r;
-    end
-  end
-
-  // clocked in reset as well, so the sum pipeline starts from zero
-  always_ff @(posedge work_clk) begin
-    if (!i_rst_n) begin
-      m1_new_r  <= '0;
-      m1_old_r  <= '0;
-      m2_new_r  <= '0;
-      m2_old_r  <= '0;
-      m3_diff_r <= '0;
-    end else begin
-      m1_new_r <= write_llr;
-      m1_old_r <= old_quad;
-      for (int q = 0; q < QUADS; q++) begin
-        logic [QUAD-1:0][MAG_W-1:0] mag;
-        for (int i = 0; i < QUAD; i++) mag[i] = magnitude(m1_new_r[q*QUAD+i]);
-        m2_new_r[q] <= quad_sum(mag);
-      end
-      m2_old_r  <= group_sum(m1_old_r);
-      m3_diff_r <= {1'b0, group_sum(m2_new_r)} - {1'b0, m2_old_r};
-    end
-  end
-
-  // starts at the fill of all n entries, 127 n for shortening
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mag_sum_r <= '0;
-    else if (init_r) mag_sum_r <= MAG_SUM_W'(magnitude(fill_r)) << n_log_r;
-    else if (m3_valid_r) mag_sum_r <= mag_sum_r + MAG_SUM_W'($signed(m3_diff_r));
-  end
-
-  assign o_done_mu = MAG_W'(mag_sum_r >> n_log_r);
-
   // llr banks in gated flops
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic [NMAX-1:0][LLR_W-1:0] llr_r;
@@ -558,19 +525,28 @@ module ht_ratercv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c_valid_r && c_add_r && d_valid_r |-> c_block_r != d_block_r);
 
-  // the running sum equals the magnitudes of the n entries of the bank once it is written
-  int unsigned bank_mag_sum;
+  // the channel sum against a plain sum of the chunks as they are taken
+  int unsigned chan_shadow_r;
 
-  always_comb begin
-    bank_mag_sum = 0;
-    for (int i = 0; i < NMAX; i++) begin
-      if (i < (1 << n_log_r)) bank_mag_sum += int'(magnitude(bank_llr[bank_r][i]));
+  always_ff @(posedge i_clk) begin
+    if (start_fire) begin
+      chan_shadow_r <= 0;
+    end else if (chunk_fire) begin
+      int unsigned sum;
+      sum = chan_shadow_r;
+      for (int j = 0; j < LANES; j++) begin
+        if (chunk_full || j < LAST_CHUNK_LLRS) begin
+          sum +=
+              unsigned'(chunk_llr[j][LLR_W-1] ? -int'($signed(chunk_llr[j])) : int'(chunk_llr[j]));
+        end
+      end
+      chan_shadow_r <= sum;
     end
   end
 
-  a_mag_sum :
+  a_mu_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid |-> 32'(mag_sum_r) == bank_mag_sum);
+      o_done_valid |-> 32'(chan_sum_r) == chan_shadow_r);
 
   a_add_only_repeat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && d_add_r |-> mode_r == RM_REPEAT);

@@ -11,7 +11,7 @@ module ht_sclline
     input logic             i_enable,
 
     // mean channel llr magnitude of the candidate, from the cycle after the load
-    input logic [LLR_W-2:0] i_mu,
+    input logic [MU_W-1:0] i_mu,
 
     // llr magnitude of lane 0 over the frozen leaves of the next leaf or node checked, set one
     // cycle ahead of its check
@@ -41,7 +41,6 @@ module ht_sclline
   localparam int BOUND_W = 2 * PART_W;
   localparam int FRAC_W = 8;
   localparam int SLOPE_W = 8;
-  localparam logic [PM_W-1:0] OPEN_OFFSET = '1;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
 
@@ -57,7 +56,7 @@ module ht_sclline
   endfunction
 
   // bound at the start of a pass, offset times the mean channel magnitude
-  function automatic bound_t base(input logic [PM_W-1:0] offset, input logic [LLR_W-2:0] mu);
+  function automatic bound_t base(input logic [PM_W-1:0] offset, input logic [MU_W-1:0] mu);
     return bound_t'(offset) * bound_t'(mu);
   endfunction
 
@@ -116,7 +115,7 @@ module ht_sclline
       if (i_load) begin
         word_r[T_LINE] <= i_line;
         word_r[T_RERUN] <= '{offset: i_rerun_offset, rerun: '0, slope: i_line.slope};
-        open_r <= i_line.offset == OPEN_OFFSET;
+        open_r <= i_line.offset == LINE_OPEN;
       end
       for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t].slope, i_mag);
     end
@@ -281,7 +280,7 @@ module ht_sclline
         chk2_valid_r |-> bound_over[t] == (line_expect_r[1][t] >= (longint'(1) << 24)));
     a_line_cross :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk3_valid_r |-> chk3_cross_r[t] == (shadow_word_r[T_LINE].offset != OPEN_OFFSET
+        chk3_valid_r |-> chk3_cross_r[t] == (shadow_word_r[T_LINE].offset != LINE_OPEN
             && 256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
   end
 

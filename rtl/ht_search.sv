@@ -30,7 +30,7 @@ module ht_search
     input logic i_rc_done_valid,
     output logic o_rc_done_ready,
     input logic i_rc_done_error,
-    input logic [LLR_W-2:0] i_rc_done_mu,
+    input logic [MU_W-1:0] i_rc_done_mu,
 
     // table build
     output logic  o_build_valid,

@@ -38,7 +38,7 @@ module ht_search_seq
     input logic i_rc_done_valid,
     output logic o_rc_done_ready,
     input logic i_rc_done_error,
-    input logic [LLR_W-2:0] i_rc_done_mu,
+    input logic [MU_W-1:0] i_rc_done_mu,
 
     // table build
     output logic  o_build_valid,
@@ -80,7 +80,6 @@ module ht_search_seq
   localparam int LOADS_AHEAD = 2;
   localparam logic [LIST-1:0] LANES_L2 = LIST'(2'b11);
   localparam logic [LIST-1:0] LANES_L8 = '1;
-  localparam int RERUN_UNIT_W = 6;
 
   // candidate waiting for its load and a bank
   logic d_valid_r;
@@ -106,7 +105,7 @@ module ht_search_seq
   logic [1:0] s_rc_sent_r;
   logic [1:0] s_rc_done_r;
   logic [1:0] s_rc_error_r;
-  logic [1:0][LLR_W-2:0] s_mu_r;
+  logic [1:0][MU_W-1:0] s_mu_r;
   logic [1:0] s_build_sent_r;
   logic [1:0] s_build_done_r;
   logic [CAND_W-1:0] s_idx_r[2];
@@ -362,7 +361,7 @@ module ht_search_seq
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
           line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx],
-          rerun_offset: PM_W'({i_hdr[pass_tag].line[0][pass_level_idx].rerun, RERUN_UNIT_W'(0)}),
+          rerun_offset: PM_W'(i_hdr[pass_tag].line[0][pass_level_idx].rerun) * PM_W'(RERUN_UNIT),
           mu: s_mu_r[pass_ptr_r]
       };
       rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];

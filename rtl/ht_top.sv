@@ -107,7 +107,7 @@ module ht_top
   logic rc_done_valid;
   logic rc_done_ready;
   logic rc_done_error;
-  logic [LLR_W-2:0] rc_done_mu;
+  logic [MU_W-1:0] rc_done_mu;
   logic build_valid;
   logic build_ready;
   code_t build_code;

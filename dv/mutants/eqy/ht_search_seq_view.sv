@@ -29,7 +29,7 @@ module ht_search_seq_view
     input  logic                             i_rc_done_valid,
     output logic                             o_rc_done_ready,
     input  logic                             i_rc_done_error,
-    input  logic         [        LLR_W-2:0] i_rc_done_mu,
+    input  logic         [         MU_W-1:0] i_rc_done_mu,
     output logic                             o_build_valid,
     input  logic                             i_build_ready,
     output code_t                            o_build_code,
