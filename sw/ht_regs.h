@@ -54,8 +54,11 @@
 #define HT_JOB_LLR_HI_MASK 0xFFu
 
 #define HT_JOB_SIZE_WORD(cands, rntis) (((uint32_t)(cands) & 0x3Fu) | (((uint32_t)(rntis) & 0x7u) << 8))
-#define HT_JOB_LINE_WORD(offset, slope) ((((uint32_t)(offset) & 0xFFFFu) << 16) | ((uint32_t)(slope) & 0xFFFFu))
-#define HT_JOB_LINE_DEFAULT 0xFFFF0000u
+#define HT_JOB_LINE_WORD(offset, rerun, slope) \
+  ((((uint32_t)(offset) & 0xFFFFu) << 16) | (((uint32_t)(rerun) & 0xFFu) << 8) | ((uint32_t)(slope) & 0xFFu))
+#define HT_JOB_LINE_OFF 0xFFFF0000u
+#define HT_JOB_LINE_OPEN 0xFFFFu
+#define HT_JOB_LINE_RERUN_UNIT 64u
 #define HT_JOB_CAND_WORD(first_cce, level, a) \
   (((uint32_t)(first_cce) & 0xFFu) | (((uint32_t)(level) & 0x1Fu) << 8) | (((uint32_t)(a) & 0x7Fu) << 16))
 

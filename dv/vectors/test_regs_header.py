@@ -72,6 +72,13 @@ def field(text, keyword):
     return hits[0]
 
 
+def field_named(text, name):
+    """The field whose description starts with name."""
+    hits = [(hi, lo) for hi, lo, what in fields(text) if what.startswith(name)]
+    assert len(hits) == 1, f"field '{name}' found {len(hits)} times in '{text}'"
+    return hits[0]
+
+
 def mask(hi, lo):
     return ((1 << (hi - lo + 1)) - 1) << lo
 
@@ -100,12 +107,16 @@ def doc():
     status = {}
     for code, name, _ in table_with_header(tables, ["Code", "Status", "Meaning"]):
         status[name] = int(code)
+    constants = {}
+    for name, value, _ in table_with_header(tables, ["Constant", "Value", "Meaning"]):
+        constants[plain(name)] = plain(value)
     return {
         "regs": regs,
         "window": window,
         "words": words,
         "record": record,
         "status": status,
+        "constants": constants,
         "text": " ".join(plain(DOC.read_text()).split()),
     }
 
@@ -250,8 +261,12 @@ def test_header_matches_interface(doc, tmp_path):
         ("HT_JOB_SIZE_WORD", ["cands", "rntis"], [count_field, rnti_field]),
         (
             "HT_JOB_LINE_WORD",
-            ["offset", "slope"],
-            [field(words["JOB_LINE"]["fields"], "offset"), field(words["JOB_LINE"]["fields"], "slope")],
+            ["offset", "rerun", "slope"],
+            [
+                field_named(words["JOB_LINE"]["fields"], "offset"),
+                field_named(words["JOB_LINE"]["fields"], "rerun offset"),
+                field_named(words["JOB_LINE"]["fields"], "slope"),
+            ],
         ),
         (
             "HT_JOB_CAND_WORD",
@@ -269,9 +284,12 @@ def test_header_matches_interface(doc, tmp_path):
             unit = ", ".join("1" if j == i else "0" for j in range(len(args)))
             check(macro, f"{macro}({full})", mask(hi, lo), f"{macro} {args[i]} field")
             check(macro, f"{macro}({unit})", 1 << lo, f"{macro} {args[i]} lowest bit")
-    default = re.search(r"(0x[0-9A-Fa-f]{8}),\s*a line that never ends a pass", doc["text"])
-    assert default, "no default line word in doc/interface.rst"
-    check("HT_JOB_LINE_DEFAULT", "HT_JOB_LINE_DEFAULT", int(default.group(1), 16), "line word default")
+    off = re.search(r"(0x[0-9A-Fa-f]{8}) turns the metric test off", doc["text"])
+    assert off, "no line word that turns the metric test off in doc/interface.rst"
+    check("HT_JOB_LINE_OFF", "HT_JOB_LINE_OFF", int(off.group(1), 16), "line word that turns the test off")
+    check("HT_JOB_LINE_OPEN", "HT_JOB_LINE_OPEN", number(doc["constants"]["LINE_OPEN"]), "open offset")
+    check("HT_JOB_LINE_RERUN_UNIT", "HT_JOB_LINE_RERUN_UNIT", number(doc["constants"]["RERUN_UNIT"]),
+          "rerun offset unit")
 
     # record word 0 fields, and the duplicate reference in word 1
     rec = doc["record"]
