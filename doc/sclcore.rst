@@ -387,9 +387,10 @@ metrics show.
 
 A bound stays below 2^25, because the offset term is below 2^22 and the slope
 times every frozen magnitude of a pass is below 2^24. It is kept as a 16-bit
-lower and a 16-bit upper part, and the carry of the lower part and the upper
+lower and a 9-bit upper part, and the carry of the lower part and the upper
 rise bits reach the upper part one cycle after the lower add, so every add is a
-single 16-bit add. Because ``256 M`` exceeds the bound exactly when ``M``
+single add of at most 16 bits. Both bounds share the rise, which is formed
+once. Because ``256 M`` exceeds the bound exactly when ``M``
 exceeds the bound without its low eight bits, the compare is 16 bits wide and
 counts as crossed only while bit 24 of the bound is zero. Each check carries
 the depth of its leaf or node, so the result names the first one that crosses

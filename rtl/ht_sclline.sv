@@ -6,11 +6,14 @@ module ht_sclline
     input logic i_rst_n,
 
     input logic             i_load,
+    // the rerun field of the line word arrives scaled, as i_rerun_offset
+    // verilator lint_off UNUSEDSIGNAL
     input line_t            i_line,
+    // verilator lint_on UNUSEDSIGNAL
     input logic  [PM_W-1:0] i_rerun_offset,
     input logic             i_enable,
 
-    // mean channel llr magnitude of the candidate, from the cycle after the load
+    // channel magnitude of the candidate, from the cycle after the load
     input logic [MU_W-1:0] i_mu,
 
     // llr magnitude of lane 0 over the frozen leaves of the next leaf or node checked, set one
@@ -37,46 +40,41 @@ module ht_sclline
   localparam int TESTS = 2;
   localparam int T_LINE = 0;
   localparam int T_RERUN = 1;
-  localparam int PART_W = 16;
-  localparam int BOUND_W = 2 * PART_W;
+  localparam int LO_W = 16;
+  localparam int HI_W = 9;
+  localparam int BOUND_W = LO_W + HI_W;
   localparam int FRAC_W = 8;
   localparam int SLOPE_W = 8;
+  localparam int RISE_W = SLOPE_W + PM_W;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
 
-  typedef logic [BOUND_W-1:0] bound_t;
 
   function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
-  // rise of a bound over the next check, slope times the frozen magnitudes
-  function automatic bound_t rise(input logic [SLOPE_W-1:0] slope, input logic [PM_W-1:0] mag);
-    return bound_t'(slope) * bound_t'(mag);
+  // bound at the start of a pass, offset times the channel magnitude
+  function automatic logic [BOUND_W-1:0] base(input logic [PM_W-1:0] offset,
+                                              input logic [MU_W-1:0] mu);
+    return BOUND_W'(offset) * BOUND_W'(mu);
   endfunction
 
-  // bound at the start of a pass, offset times the mean channel magnitude
-  function automatic bound_t base(input logic [PM_W-1:0] offset, input logic [MU_W-1:0] mu);
-    return bound_t'(offset) * bound_t'(mu);
-  endfunction
-
-  line_t [TESTS-1:0] word_r;
+  // offsets of the line and of the rerun bound, which share the slope of the line
+  logic [TESTS-1:0][PM_W-1:0] offset_r;
+  logic [SLOPE_W-1:0] slope_r;
   logic open_r;
   logic base_due_r;
-  logic [TESTS-1:0][BOUND_W-1:0] rise_r;
+  logic [RISE_W-1:0] rise_r;
   logic [LIST-1:0][PM_W-1:0] check_pm;
 
-  // bounds in two parts, the lower carry reaching the upper part a cycle later, and a flag for a
-  // bound that has left the 24 bits that 256 M can reach
-  logic [TESTS-1:0][PART_W-1:0] lo_r;
+  // bounds below 2^25 in two parts, the lower carry reaching the upper part a cycle later
+  logic [TESTS-1:0][LO_W-1:0] lo_r;
   logic [TESTS-1:0] carry_r;
-  logic [TESTS-1:0][PART_W-1:0] hi_add_r;
-  logic [TESTS-1:0][PART_W-1:0] hi_r;
-  logic [TESTS-1:0] over_r;
-  logic [TESTS-1:0][PART_W:0] lo_sum;
-  logic [TESTS-1:0][PART_W:0] hi_sum;
+  logic [RISE_W-LO_W-1:0] hi_add_r;
+  logic [TESTS-1:0][HI_W-1:0] hi_r;
+  logic [TESTS-1:0][LO_W:0] lo_sum;
   logic [TESTS-1:0][PM_W-1:0] bound;
-  logic [TESTS-1:0] bound_over;
 
   // min tree
   logic chk1_valid_r;
@@ -87,7 +85,7 @@ module ht_sclline
   logic chk2_abort_r;
   logic [K_W-1:0] chk2_depth_r;
   logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [TESTS-1:0][PART_W-1:0] chk2_lo_r;
+  logic [TESTS-1:0][LO_W-1:0] chk2_lo_r;
   logic chk3_valid_r;
   logic chk3_abort_r;
   logic [K_W-1:0] chk3_depth_r;
@@ -103,30 +101,31 @@ module ht_sclline
     for (int l = 0; l < LIST; l++) check_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
   end
 
-  // words of the pass, and the rise of the next check registered one cycle ahead
+  // words of the pass, and the rise of the next check, slope times its frozen magnitudes,
+  // registered one cycle ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_r <= '0;
+      offset_r <= '0;
+      slope_r <= '0;
       open_r <= 1'b0;
       base_due_r <= 1'b0;
       rise_r <= '0;
     end else begin
       base_due_r <= i_load;
       if (i_load) begin
-        word_r[T_LINE] <= i_line;
-        word_r[T_RERUN] <= '{offset: i_rerun_offset, rerun: '0, slope: i_line.slope};
+        offset_r[T_LINE] <= i_line.offset;
+        offset_r[T_RERUN] <= i_rerun_offset;
+        slope_r <= i_line.slope;
         open_r <= i_line.offset == LINE_OPEN;
       end
-      for (int t = 0; t < TESTS; t++) rise_r[t] <= rise(word_r[t].slope, i_mag);
+      rise_r <= RISE_W'(slope_r) * RISE_W'(i_mag);
     end
   end
 
   always_comb begin
     for (int t = 0; t < TESTS; t++) begin
-      lo_sum[t] = {1'b0, lo_r[t]} + {1'b0, rise_r[t][PART_W-1:0]};
-      hi_sum[t] = {1'b0, hi_r[t]} + {1'b0, hi_add_r[t]} + (PART_W + 1)'(carry_r[t]);
-      bound[t] = {hi_r[t][PART_W-FRAC_W-1:0], chk2_lo_r[t][PART_W-1:FRAC_W]};
-      bound_over[t] = over_r[t] || |hi_r[t][PART_W-1:PART_W-FRAC_W];
+      lo_sum[t] = {1'b0, lo_r[t]} + {1'b0, rise_r[LO_W-1:0]};
+      bound[t]  = {hi_r[t][LO_W-FRAC_W-1:0], chk2_lo_r[t][LO_W-1:FRAC_W]};
     end
   end
 
@@ -136,21 +135,16 @@ module ht_sclline
       carry_r <= '0;
       hi_add_r <= '0;
       hi_r <= '0;
-      over_r <= '0;
     end else if (base_due_r) begin
-      for (int t = 0; t < TESTS; t++) begin
-        {hi_r[t], lo_r[t]} <= base(word_r[t].offset, i_mu);
-        carry_r[t] <= 1'b0;
-        hi_add_r[t] <= '0;
-        over_r[t] <= 1'b0;
-      end
+      for (int t = 0; t < TESTS; t++) {hi_r[t], lo_r[t]} <= base(offset_r[t], i_mu);
+      carry_r  <= '0;
+      hi_add_r <= '0;
     end else begin
+      hi_add_r <= i_check ? rise_r[RISE_W-1:LO_W] : '0;
       for (int t = 0; t < TESTS; t++) begin
-        if (i_check) lo_r[t] <= lo_sum[t][PART_W-1:0];
-        carry_r[t] <= i_check && lo_sum[t][PART_W];
-        hi_add_r[t] <= i_check ? rise_r[t][BOUND_W-1:PART_W] : '0;
-        hi_r[t] <= hi_sum[t][PART_W-1:0];
-        over_r[t] <= over_r[t] || hi_sum[t][PART_W];
+        if (i_check) lo_r[t] <= lo_sum[t][LO_W-1:0];
+        carry_r[t] <= i_check && lo_sum[t][LO_W];
+        hi_r[t] <= hi_r[t] + HI_W'(hi_add_r) + HI_W'(carry_r[t]);
       end
     end
   end
@@ -202,7 +196,7 @@ module ht_sclline
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
         for (int t = 0; t < TESTS; t++) begin
-          chk3_cross_r[t] <= !open_r && !bound_over[t] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
+          chk3_cross_r[t] <= !open_r && !hi_r[t][HI_W-1] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
         end
       end
     end
@@ -237,7 +231,8 @@ module ht_sclline
   // a shadow of the rule in plain integers: o mu plus the slope times the magnitudes summed so far
   longint unsigned mag_total_r;
   longint unsigned mu_r;
-  line_t [TESTS-1:0] shadow_word_r;
+  longint unsigned shadow_offset_r[TESTS];
+  longint unsigned shadow_slope_r;
   longint unsigned line_expect[TESTS];
   logic [PM_W-1:0] min_expect;
   longint unsigned line_expect_r[3][TESTS];
@@ -247,8 +242,7 @@ module ht_sclline
 
   always_comb begin
     for (int t = 0; t < TESTS; t++) begin
-      line_expect[t] = longint'(shadow_word_r[t].offset) * mu_r
-          + (mag_total_r + longint'(mag_r)) * longint'(shadow_word_r[t].slope);
+      line_expect[t] = shadow_offset_r[t] * mu_r + (mag_total_r + longint'(mag_r)) * shadow_slope_r;
     end
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
@@ -256,8 +250,9 @@ module ht_sclline
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      shadow_word_r[T_LINE]  <= i_line;
-      shadow_word_r[T_RERUN] <= '{offset: i_rerun_offset, rerun: '0, slope: i_line.slope};
+      shadow_offset_r[T_LINE] <= longint'(i_line.offset);
+      shadow_offset_r[T_RERUN] <= longint'(i_rerun_offset);
+      shadow_slope_r <= longint'(i_line.slope);
     end
     if (base_due_r) mu_r <= longint'(i_mu);
     if (!i_rst_n || i_load) mag_total_r <= 0;
@@ -274,13 +269,10 @@ module ht_sclline
   for (genvar t = 0; t < TESTS; t++) begin : g_shadow
     a_line_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk2_valid_r |-> !over_r[t] && {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
-    a_line_over :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk2_valid_r |-> bound_over[t] == (line_expect_r[1][t] >= (longint'(1) << 24)));
+        chk2_valid_r |-> {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
     a_line_cross :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk3_valid_r |-> chk3_cross_r[t] == (shadow_word_r[T_LINE].offset != LINE_OPEN
+        chk3_valid_r |-> chk3_cross_r[t] == (shadow_offset_r[T_LINE] != longint'(LINE_OPEN)
             && 256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
   end
 
