@@ -12,6 +12,7 @@ module tb_bler;
   string in_path;
   string out_path;
   string line_text;
+  string trace_path;
   line_t line[2][LEVELS];
   int nodes;
   int in_fd;
@@ -36,6 +37,15 @@ module tb_bler;
           line[w/LEVELS][w%LEVELS] = line_text.substr(
               w * LINE_HEX_DIGITS, w * LINE_HEX_DIGITS + LINE_HEX_DIGITS - 1).atohex();
         end
+      end
+    end
+
+    // +TRACE= writes the check points of every pass for the line study
+    if ($value$plusargs("TRACE=%s", trace_path)) begin
+      ref_trace_fd = $fopen(trace_path, "w");
+      if (ref_trace_fd == 0) begin
+        $display("TEST bler FAIL: cannot open %s", trace_path);
+        failed = 1;
       end
     end
 
@@ -67,6 +77,7 @@ module tb_bler;
       logic [5:0] e_llr[$];
       logic signed [7:0] d[NMAX];
       pass_result_t pass[2];
+      int mu;
 
       got = $fscanf(
           in_fd,
@@ -102,11 +113,12 @@ module tb_bler;
         e_llr.push_back(LLR_IN_W'(int'(text.getc(k)) - int'(LLR_CHAR_BASE) - LLR_OFFSET));
       end
       ref_recover(code, e_llr, d);
+      mu = ref_channel_mu(level, e_llr);
 
       // list 2 and list 8 on their own lines, the adaptive list is put together from the two
       for (int size = 0; size < 2; size++) begin
         pass[size] = ref_decode_pass(code, d, size == 1, rnti_count, rnti, line[size][level_idx],
-                                     nodes != 0);
+                                     nodes != 0, mu);
       end
 
       $fwrite(out_fd, "%0d", frame);
@@ -121,8 +133,15 @@ module tb_bler;
 
     if (in_fd != 0) $fclose(in_fd);
     if (out_fd != 0) $fclose(out_fd);
-    if (failed == 0)
+    if (ref_trace_fd != 0) $fclose(ref_trace_fd);
+    if (failed == 0) begin
+      $write("LINE_DEFAULTS");
+      for (int size = 0; size < 2; size++) begin
+        for (int level = 0; level < LEVELS; level++) $write(" %h", LINE_DEFAULTS[size][level]);
+      end
+      $write("\n");
       $display("TEST bler PASS: %0d frames, DETECT_MARGIN %0d", frames, DETECT_MARGIN);
+    end
     $finish;
   end
 
