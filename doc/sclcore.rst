@@ -293,9 +293,9 @@ later, when the line check of the same leaf or node has given ``in_line``.
      - 0
      - 1
    * - in_line
-     - 1
-     - line check of the aborting leaf or node passed
-     - 0
+     - rerun test of the last leaf or node
+     - rerun test of the aborting leaf or node
+     - rerun test of the leaf or node that crossed
    * - rnti_idx
      - ``i_final_rnti_idx`` when found, else 0
      - 0
@@ -362,7 +362,7 @@ the cycle after the update is issued. For an information leaf, a repetition
 node and the bit batch of a rate-1 or SPC node it is the cycle of the answer,
 in which ``i_live`` holds every path of the new list, failed ones included, as
 the line compares the smallest metric of all paths. A check at a CRC abort only
-sets ``in_line`` and ``in_rerun``, because the abort takes precedence.
+sets ``in_line``, because the abort takes precedence.
 
 The check is pipelined over four cycles, starting at the cycle V in which the
 metrics show.
@@ -382,8 +382,8 @@ metrics show.
    * - V + 2
      - smallest metric ``M``, both remaining minima compared with both bounds
    * - V + 3
-     - first crossing of the line stops the walk, ``in_line`` and ``in_rerun``
-       of the check available
+     - first crossing of the line stops the walk, ``in_line`` of the check
+       available
 
 A bound stays below 2^25, because the offset term is below 2^22 and the slope
 times every frozen magnitude of a pass is below 2^24. It is kept as a 16-bit
@@ -406,9 +406,9 @@ for ``i_final_valid`` and reports the line abort in place of the final
 selection.
 
 The rerun bound never stops a pass. Its test at the last check, at the end of
-the tree or at a CRC abort, is the result's ``in_rerun``, on which
-``ht_search`` decides the rerun of a list-2 pass. A line abort reports
-``in_rerun`` as zero.
+the tree or at a CRC abort, is the result's ``in_line``, on which
+``ht_search`` decides the rerun of a list-2 pass. A line abort reports the
+rerun test of the check that crossed.
 
 Without anything in flight, ``o_result_valid`` rises four cycles after V. An
 answer arrives at least four cycles after the check of the leaf or node before

@@ -116,7 +116,7 @@ Adaptive list
 With ``ADAPTIVE_EN = 1`` the first pass of a candidate runs at list size 2
 (``list8`` = 0) with the list-2 line of its level and the rerun offset of that
 word (``RERUN_UNIT`` times its rerun field), on which the core reports the
-rerun test as ``in_rerun``. Its result decides whether
+rerun test as ``in_line``. Its result decides whether
 the candidate is rerun at list size 8 with the list-8 line of its level, on the
 same bank slot, as given below. With ``ADAPTIVE_EN = 0`` every candidate has one
 pass, at list size 8 with the list-8 line.
@@ -136,9 +136,9 @@ on while the rerun is decoded.
      - final, found
    * - line abort
      - final, not found
-   * - not found at the last leaf or CRC abort, ``in_rerun`` = 1
+   * - not found at the last leaf or CRC abort, ``in_line`` = 1
      - rerun at list size 8
-   * - not found at the last leaf or CRC abort, ``in_rerun`` = 0
+   * - not found at the last leaf or CRC abort, ``in_line`` = 0
      - final, not found
 
 Results

@@ -238,7 +238,6 @@ package ht_pkg;
     logic crc_abort;
     logic line_abort;
     logic in_line;
-    logic in_rerun;
     logic [RNTI_IDX_W-1:0] rnti_idx;
     logic [PM_W-1:0] metric;
     logic [K_W-1:0] depth;

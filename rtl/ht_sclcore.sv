@@ -190,7 +190,6 @@ module ht_sclcore
   logic line_busy;
   logic line_done_check;
   logic line_in_line;
-  logic line_in_rerun;
   logic line_go;
   logic line_hit;
   logic [PM_W-1:0] line_metric;
@@ -533,7 +532,6 @@ module ht_sclcore
       .o_busy        (line_busy),
       .o_done        (line_done_check),
       .o_in_line     (line_in_line),
-      .o_in_rerun    (line_in_rerun),
       .o_stop        (line_go),
       .o_hit         (line_hit),
       .o_metric      (line_metric),
@@ -563,21 +561,20 @@ module ht_sclcore
         result_r <= '0;
         result_r.crc_abort <= 1'b1;
         result_r.in_line <= line_in_line;
-        result_r.in_rerun <= line_in_rerun;
         result_r.metric <= abort_metric_r;
         result_r.depth <= abort_depth_r;
       end else if (line_done || (final_go && line_stop)) begin
         result_valid_r <= 1'b1;
         result_r <= '0;
         result_r.line_abort <= 1'b1;
+        result_r.in_line <= line_in_line;
         result_r.metric <= line_metric;
         result_r.depth <= line_depth;
       end else if (final_go) begin
         result_valid_r <= 1'b1;
         result_r <= '0;
         result_r.found <= i_final_found;
-        result_r.in_line <= 1'b1;
-        result_r.in_rerun <= line_in_rerun;
+        result_r.in_line <= line_in_line;
         result_r.metric <= i_final_metric;
         result_r.depth <= depth_r;
         if (i_final_found) begin
@@ -661,7 +658,7 @@ module ht_sclcore
   a_line_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && o_result.line_abort |-> !o_result.found && !o_result.crc_abort
-          && !o_result.in_line && o_result.rnti_idx == '0 && o_result.payload == '0);
+          && o_result.rnti_idx == '0 && o_result.payload == '0);
   a_result_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_RESULT |-> !i_upd_valid && !o_upd_valid && !o_end);

@@ -30,7 +30,6 @@ module ht_sclline
     output logic            o_busy,
     output logic            o_done,
     output logic            o_in_line,
-    output logic            o_in_rerun,
     output logic            o_stop,
     output logic            o_hit,
     output logic [PM_W-1:0] o_metric,
@@ -94,6 +93,7 @@ module ht_sclline
 
   // first crossing
   logic hit_r;
+  logic hit_in_line_r;
   logic [PM_W-1:0] hit_metric_r;
   logic [K_W-1:0] hit_depth_r;
 
@@ -202,18 +202,21 @@ module ht_sclline
     end
   end
 
-  // a crossing at a crc abort is reported through o_in_line only, the abort takes precedence
+  // a crossing at a crc abort ends nothing, the abort takes precedence; o_in_line is the rerun
+  // test of the last check, or of the crossing
   assign o_stop = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r && i_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hit_r <= 1'b0;
+      hit_in_line_r <= 1'b0;
       hit_metric_r <= '0;
       hit_depth_r <= '0;
     end else if (i_load) begin
       hit_r <= 1'b0;
     end else if (o_stop) begin
       hit_r <= 1'b1;
+      hit_in_line_r <= !chk3_cross_r[T_RERUN];
       hit_metric_r <= chk3_metric_r;
       hit_depth_r <= chk3_depth_r;
     end
@@ -221,8 +224,7 @@ module ht_sclline
 
   assign o_busy = chk1_valid_r || chk2_valid_r || chk3_valid_r;
   assign o_done = chk3_valid_r;
-  assign o_in_line = !chk3_cross_r[T_LINE];
-  assign o_in_rerun = !chk3_cross_r[T_RERUN];
+  assign o_in_line = hit_r ? hit_in_line_r : !chk3_cross_r[T_RERUN];
   assign o_hit = hit_r;
   assign o_metric = hit_r ? hit_metric_r : chk3_metric_r;
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;

@@ -176,7 +176,7 @@ module ht_search_seq
 
   // a list-2 pass that ends within its rerun test goes again at list size 8 and writes no result
   assign rerun_due = ADAPTIVE_EN && !pass_cfg_r.list8 && !i_result.found && !i_result.line_abort
-      && i_result.in_rerun;
+      && i_result.in_line;
   assign o_result_ready = pass_busy_r && (rerun_due || (result_open && !config_req && !bus_req));
   assign result_take = i_result_valid && o_result_ready;
   assign rerun_take = result_take && rerun_due;
@@ -520,8 +520,6 @@ module ht_search_seq
       i_build_done_valid |-> s_valid_r[build_done_ptr_r] && s_build_sent_r[build_done_ptr_r]
       && !s_build_done_r[build_done_ptr_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> pass_busy_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_result_valid && !i_result.in_line |-> i_result.crc_abort || i_result.line_abort);
 
   // a bank is never written while it is decoded
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

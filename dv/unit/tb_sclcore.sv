@@ -8,6 +8,7 @@ module tb_sclcore;
   localparam int RANDOM_PASSES = 60;
   localparam int CYCLES_MAX = 3000;
   localparam int LINE_PASSES = 160;
+  localparam int MU_MAX = 52;
 
   // llr patterns of a pass
   typedef enum int {
@@ -404,6 +405,21 @@ module tb_sclcore;
     end
   end
 
+  // channel magnitude of a pass: the mean magnitude of the bank, within the range of mu
+  function automatic logic [MU_W-1:0] bank_mu(code_t code, logic signed [7:0] d[NMAX]);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < (1 << code.n_log); i++) sum += (d[i] < 0) ? -int'(d[i]) : int'(d[i]);
+    sum = sum >> code.n_log;
+    return MU_W'((sum > MU_MAX) ? MU_MAX : sum);
+  endfunction
+
+  function automatic pass_result_t expect_pass(code_t code, logic signed [7:0] d[NMAX],
+                                               logic [MU_W-1:0] mu, bit list8, int rnti_count,
+                                               logic [15:0] rnti[4], line_t line, bit nodes);
+    return ref_decode_pass(code, d, list8, rnti_count, rnti, line, nodes, int'(mu));
+  endfunction
+
   task automatic run_pass(code_t code, bit list8, int rnti_count, logic [15:0] rnti[4],
                           logic signed [7:0] d[NMAX], bit bank, string tag,
                           input line_t line = line_t'(LINE_DEFAULT),
@@ -415,10 +431,12 @@ module tb_sclcore;
     longint start_cycle;
     int cycles;
     int timeout;
+    logic [MU_W-1:0] mu;
 
     ref_tables(code, frozen, role, cls);
     load_bank(code, d, bank);
-    expect_result = ref_decode_pass(code, d, list8, rnti_count, rnti, line, nodes_on);
+    mu = bank_mu(code, d);
+    expect_result = expect_pass(code, d, mu, list8, rnti_count, rnti, line, nodes_on);
 
     @(negedge clk);
     pass_cfg = '0;
@@ -428,6 +446,8 @@ module tb_sclcore;
     pass_cfg.rnti_count = 3'(rnti_count);
     for (int t = 0; t < RNTI_MAX; t++) pass_cfg.rnti[t] = rnti[t];
     pass_cfg.line = line;
+    pass_cfg.rerun_offset = PM_W'(line.rerun) * PM_W'(RERUN_UNIT);
+    pass_cfg.mu = mu;
     pass_valid = 1'b1;
     if (verbose) $display("start %s", tag);
     while (!pass_ready) @(negedge clk);
@@ -533,28 +553,36 @@ module tb_sclcore;
     return code;
   endfunction
 
-  // line around the metric of the pass without a line, most of them cross somewhere
-  function automatic line_t pick_line(int shape, pass_result_t plain, code_t code);
+  // line around the metric of the pass without a line, most of them cross somewhere; the rerun
+  // field is zero in a third of the words and random otherwise, and a word of shape 7 is open
+  function automatic line_t pick_line(int shape, pass_result_t plain, logic [MU_W-1:0] mu);
     line_t line;
     int metric;
-    int leaves;
-    int steep;
+    int reach;
     metric = int'(plain.metric);
-    leaves = 1 << code.n_log;
-    steep  = (512 * metric / leaves > 65535) ? 65535 : 512 * metric / leaves;
-    line   = line_t'(LINE_DEFAULT);
+    reach = (mu == 0) ? 65535 : 256 * metric / int'(mu);
+    if (reach > 65535) reach = 65535;
+    line = line_t'(LINE_DEFAULT);
+    line.rerun = ($urandom_range(0, 2) == 0) ? '0 : 8'($urandom);
     unique case (shape)
-      1: line.offset = 16'($urandom_range(0, metric));
+      1: line.offset = 16'($urandom_range(0, reach));
       2: begin
-        line.offset = 16'($urandom_range(0, metric));
-        line.slope  = 16'($urandom_range(0, steep));
+        line.offset = 16'($urandom_range(0, reach));
+        line.slope  = 8'($urandom_range(0, 16));
       end
-      3: line.slope = 16'($urandom);
+      3: begin
+        line.offset = 16'($urandom_range(0, reach));
+        line.slope  = 8'($urandom);
+      end
       4: line = line_t'($urandom);
-      5: line.offset = (metric > 0) ? 16'(metric - 1) : '0;
+      5: line.offset = (reach > 0) ? 16'(reach - 1) : '0;
       6: begin
         line.offset = '0;
-        line.slope  = (metric > 0) ? 16'((256 * metric - 1) / leaves) : '0;
+        line.slope  = 8'($urandom_range(0, 8));
+      end
+      7: begin
+        line.offset = LINE_OPEN;
+        line.slope  = 8'($urandom);
       end
       default: ;
     endcase
@@ -692,6 +720,10 @@ module tb_sclcore;
       int line_found;
       int line_crc;
       int line_hits;
+      int rerun_kept;
+      int rerun_dropped;
+      rerun_kept = 0;
+      rerun_dropped = 0;
       line_runs  = 0;
       line_found = 0;
       line_crc   = 0;
@@ -717,8 +749,8 @@ module tb_sclcore;
           code = ref_code(a, level);
           name = $sformatf("a%0d level%0d", a, level);
         end
-        shape = idx % 7;
-        nodes_on = idx % 4 != 3;
+        shape = idx % 8;
+        nodes_on = idx % 3 != 2;
         kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
         list8 = bit'($urandom_range(0, 1));
         rnti_count = int'($urandom_range(1, 4));
@@ -726,14 +758,19 @@ module tb_sclcore;
         tx = int'($urandom_range(0, rnti_count - 1));
         payload = {$urandom, $urandom, $urandom};
         make_llrs(code, kind_e, payload, tx_rnti(kind_e, rnti, tx), d);
-        plain = ref_decode_pass(code, d, list8, rnti_count, rnti, line_t'(LINE_DEFAULT), nodes_on);
-        line  = pick_line(shape, plain, code);
+        plain = expect_pass(code, d, bank_mu(code, d), list8, rnti_count, rnti,
+                            line_t'(LINE_DEFAULT), nodes_on);
+        line = pick_line(shape, plain, bank_mu(code, d));
         run_pass(code, list8, rnti_count, rnti, d, bit'($urandom_range(0, 1)), $sformatf(
                  "line %0d L%0d %s %s", shape, list8 ? 8 : 2, name, kind_e.name()), line, kind_e);
         line_runs++;
         if (last_expect.found) line_found++;
         if (last_expect.crc_abort) line_crc++;
         if (last_expect.line_abort) line_hits++;
+        if (!last_expect.found && !last_expect.line_abort) begin
+          if (last_expect.in_line) rerun_kept++;
+          else rerun_dropped++;
+        end
       end
       $display(
           "line passes %0d: ended on the line %0d (at full depth %0d), crc aborts %0d, found %0d",
@@ -743,13 +780,15 @@ module tb_sclcore;
           "line stops with a fork in flight %0d, in the final selection %0d, before the end %0d",
           stop_fork_wait, stop_in_final, stop_end_wait);
       $display("line stops while a node is decided %0d", stop_node);
+      $display("passes ended within the line: rerun test passed %0d, failed %0d", rerun_kept,
+               rerun_dropped);
       // A stop during the final selection needs a crossing at the last leaf, which cannot happen
       // now that failed paths stay: the best path always offers a child without penalty at the
       // last fork, so the smallest metric does not grow there. A fork is in flight at a stop only
       // in the passes that walk leaf by leaf, because a frozen leaf next to an information leaf
       // always forms a repetition node.
       if (line_hits == 0 || line_crc == 0 || line_found == 0 || stop_fork_wait == 0
-          || stop_node == 0) begin
+          || stop_node == 0 || rerun_kept == 0 || rerun_dropped == 0) begin
         $display("ERROR line coverage: a pass outcome or a stop case was never reached");
         errors++;
       end

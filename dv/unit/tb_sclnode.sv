@@ -42,6 +42,7 @@ module tb_sclnode;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] info;
   logic [NODE_BITS_W-1:0] info_count;
+  logic [LLR_W-2:0] least_mag;
 
   int failures = 0;
   string first_failure = "";
@@ -85,7 +86,8 @@ module tb_sclnode;
       .o_done       (done),
       .o_beta       (beta),
       .o_info       (info),
-      .o_info_count (info_count)
+      .o_info_count (info_count),
+      .o_least_mag  (least_mag)
   );
 
   function automatic void check(bit ok, string what);
