@@ -302,6 +302,7 @@ module tb_sclnode;
     int cycles;
     llr_row_t shared;
     bit u[NODE_BITS_MAX];
+    int least0;
 
     size  = 1 << s;
     lmax  = list8_mode ? LIST : 2;
@@ -328,6 +329,13 @@ module tb_sclnode;
           zero_llrs += int'(a == 0);
         end
       end
+    end
+    // least reliable magnitude of lane 0 as the node starts, for the metric line
+    least0 = MAG_MAX;
+    for (int i = 0; i < size; i++) begin
+      int m;
+      m = (m_alpha[0][i] < 0) ? -m_alpha[0][i] : m_alpha[0][i];
+      if (m < least0) least0 = m;
     end
     load = 1'b1;
     node_class = spc ? NODE_SPC : NODE_RATE1;
@@ -390,6 +398,8 @@ module tb_sclnode;
       cycles++;
     end
     check(done, "no done after the last fork");
+    check(int'(least_mag) == least0, $sformatf("least magnitude of lane 0 %0d, expected %0d",
+                                               least_mag, least0));
     check(info_count == NODE_BITS_W'(spc ? size - 1 : size), $sformatf(
           "info count %0d for size %0d", info_count, size));
     for (int l = 0; l < LIST; l++) begin
