@@ -1,9 +1,9 @@
 package ht_tb_gates_pkg;
 
   // flops of the full design in make synth (85,026; the flops behind every gate were compared with
-  // their FLOPS values once, in the same run) and the 332 that the metric line of frozen-leaf
+  // their FLOPS values once, in the same run) and the 228 that the metric line of frozen-leaf
   // magnitudes added, 14 of them gated, counted by a Yosys elaboration of both designs
-  localparam longint SYNTH_FLOPS = 85_358;
+  localparam longint SYNTH_FLOPS = 85_254;
 
   // sums over every clock gate
   longint gated_flops;
