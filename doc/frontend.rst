@@ -60,6 +60,15 @@ handshake to ``o_done_valid``, one more when its last group is partial, so 118
 cycles for ``E`` = 1,728. ``o_done_error`` is the OR of the chunk error flags
 of the candidate.
 
+Beside the realigner the unit sums the magnitudes of the ``E`` channel LLRs as
+they are taken (-32 read as -31, the four unused lanes of the last chunk of a
+CCE left out): the registered chunk is summed in fours, then the four sums, and
+the chunk sum is added to a 16-bit total. ``o_done_mu`` is the total shifted
+right by ``MU_SHIFT`` + log2 ``L``, the channel magnitude ``mu`` of the
+candidate (0 to 52). The shift is taken at the start from ``E``, whose power of
+two above is ``128 L``. The sum is complete before the done handshake, and
+``ht_search`` keeps ``mu`` with the bank slot for every pass of the candidate.
+
 Sizes
 ~~~~~
 

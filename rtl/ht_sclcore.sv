@@ -125,6 +125,7 @@ module ht_sclcore
   logic sum_done;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_neg;
   logic [LIST-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic [NODE_SUM_W-1:0] sum_mag;
   logic [A_MAX-1:0] final_payload;
 
   // node decoded whole, described by the sequencer from its read step on
@@ -138,7 +139,6 @@ module ht_sclcore
   logic node_busy_r;
   logic node_rate0;
   logic node_ranked;
-  logic [STAGE_W-1:0] check_log;
 
   // rate-1 and spc nodes
   logic [LIST-1:0][NODE_BITS_MAX-1:0][LLR_W-1:0] node_llr;
@@ -155,6 +155,7 @@ module ht_sclcore
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_beta;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] node_info;
   logic [NODE_BITS_W-1:0] node_bits_count;
+  logic [LLR_W-2:0] node_least_mag;
   logic bits_valid_r;
   logic [NODE_BITS_W-1:0] bits_count_r;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] bits_r;
@@ -176,6 +177,12 @@ module ht_sclcore
   pass_result_t result_r;
   logic [PM_W-1:0] abort_metric_r;
   logic [K_W-1:0] abort_depth_r;
+
+  // llr magnitudes of lane 0 over the frozen leaves of the next check
+  logic [LLR_W-2:0] leaf_mag_r;
+  logic [PM_W-1:0] node_mag_r;
+  logic frozen_upd;
+  logic [PM_W-1:0] check_mag;
 
   // metric line
   logic plain_seen_r;
@@ -296,8 +303,8 @@ module ht_sclcore
     else if (resume) node_busy_r <= 1'b0;
   end
 
-  // leaves in the next check, a frozen leaf whose update is in flight coming before any node
-  assign check_log = (node_busy_r && !(upd_valid_r && upd_check_r && !node_rate0)) ? node_log : '0;
+  // a frozen leaf whose update is in flight is checked before any node
+  assign frozen_upd = upd_valid_r && upd_check_r && !node_rate0;
 
   ht_sclpath u_path (
       .i_clk         (i_clk),
@@ -335,6 +342,7 @@ module ht_sclcore
       .o_sum_end     (sum_end),
       .o_sum_neg     (sum_neg),
       .o_sum_pos     (sum_pos),
+      .o_sum_mag     (sum_mag),
       .i_copy        (copy_go),
       .i_parent      (i_upd_parent),
       .i_bit_valid   (bit_go),
@@ -406,7 +414,8 @@ module ht_sclcore
       .o_done       (node_done),
       .o_beta       (node_beta),
       .o_info       (node_info),
-      .o_info_count (node_bits_count)
+      .o_info_count (node_bits_count),
+      .o_least_mag  (node_least_mag)
   );
 
   // updates to the sorter: a leaf, an update of ht_sclnode, or a node once its last chunk is summed
@@ -471,6 +480,33 @@ module ht_sclcore
     end
   end
 
+  // magnitudes of lane 0 before its fork, registered with the update they belong to and presented
+  // to the line in the cycle before their check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leaf_mag_r <= '0;
+      node_mag_r <= '0;
+    end else begin
+      if (leaf_valid) leaf_mag_r <= leaf_llr[0][LLR_W-2:0];
+      if (sum_valid) node_mag_r <= (sum_first ? '0 : node_mag_r) + PM_W'(sum_mag);
+    end
+  end
+
+  // a frozen leaf gives its magnitude, rate-0 and repetition nodes the sum over the node, an spc
+  // node its least reliable magnitude, and information leaves and rate-1 nodes nothing
+  always_comb begin
+    check_mag = '0;
+    if (frozen_upd) begin
+      check_mag = PM_W'(leaf_mag_r);
+    end else if (node_busy_r) begin
+      unique case (node_class)
+        NODE_RATE0, NODE_REP: check_mag = node_mag_r;
+        NODE_SPC: check_mag = PM_W'(node_least_mag);
+        default: ;
+      endcase
+    end
+  end
+
   // metric line, one check at the end of every leaf and node once its metrics show
   assign chk_in = (state_r == S_RUN) && (plain_seen_r || answer_unit);
 
@@ -480,24 +516,26 @@ module ht_sclcore
   end
 
   ht_sclline u_line (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_load       (pass_go),
-      .i_line       (i_pass_cfg.line),
-      .i_enable     (state_r == S_RUN || state_r == S_FINAL),
-      .i_size_log   (check_log),
-      .i_check      (chk_in),
-      .i_check_abort(!plain_seen_r && i_abort),
-      .i_check_depth(plain_seen_r ? depth_r : i_depth),
-      .i_pm         (i_pm),
-      .i_live       (i_live),
-      .o_busy       (line_busy),
-      .o_done       (line_done_check),
-      .o_in_line    (line_in_line),
-      .o_stop       (line_go),
-      .o_hit        (line_hit),
-      .o_metric     (line_metric),
-      .o_depth      (line_depth)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (pass_go),
+      .i_line        (i_pass_cfg.line),
+      .i_rerun_offset(i_pass_cfg.rerun_offset),
+      .i_enable      (state_r == S_RUN || state_r == S_FINAL),
+      .i_mag         (check_mag),
+      .i_mu          (cfg_r.mu),
+      .i_check       (chk_in),
+      .i_check_abort (!plain_seen_r && i_abort),
+      .i_check_depth (plain_seen_r ? depth_r : i_depth),
+      .i_pm          (i_pm),
+      .i_live        (i_live),
+      .o_busy        (line_busy),
+      .o_done        (line_done_check),
+      .o_in_line     (line_in_line),
+      .o_stop        (line_go),
+      .o_hit         (line_hit),
+      .o_metric      (line_metric),
+      .o_depth       (line_depth)
   );
 
   // the first crossing stops the walk, a fork in flight still completes
@@ -529,13 +567,14 @@ module ht_sclcore
         result_valid_r <= 1'b1;
         result_r <= '0;
         result_r.line_abort <= 1'b1;
+        result_r.in_line <= line_in_line;
         result_r.metric <= line_metric;
         result_r.depth <= line_depth;
       end else if (final_go) begin
         result_valid_r <= 1'b1;
         result_r <= '0;
         result_r.found <= i_final_found;
-        result_r.in_line <= 1'b1;
+        result_r.in_line <= line_in_line;
         result_r.metric <= i_final_metric;
         result_r.depth <= depth_r;
         if (i_final_found) begin
@@ -619,7 +658,7 @@ module ht_sclcore
   a_line_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && o_result.line_abort |-> !o_result.found && !o_result.crc_abort
-          && !o_result.in_line && o_result.rnti_idx == '0 && o_result.payload == '0);
+          && o_result.rnti_idx == '0 && o_result.payload == '0);
   a_result_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_RESULT |-> !i_upd_valid && !o_upd_valid && !o_end);

@@ -5,12 +5,20 @@ module ht_sclline
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic  i_load,
-    input line_t i_line,
-    input logic  i_enable,
+    input logic             i_load,
+    // the rerun field of the line word arrives scaled, as i_rerun_offset
+    // verilator lint_off UNUSEDSIGNAL
+    input line_t            i_line,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic  [PM_W-1:0] i_rerun_offset,
+    input logic             i_enable,
 
-    // leaves in the next leaf or node checked, as a log, set one cycle ahead of its check
-    input logic [STAGE_W-1:0] i_size_log,
+    // channel magnitude of the candidate, from the cycle after the load
+    input logic [MU_W-1:0] i_mu,
+
+    // llr magnitude of lane 0 over the frozen leaves of the next leaf or node checked, set one
+    // cycle ahead of its check
+    input logic [PM_W-1:0] i_mag,
 
     // one check at the end of every leaf or node, in the cycle its metrics show
     input logic                      i_check,
@@ -28,29 +36,44 @@ module ht_sclline
     output logic [ K_W-1:0] o_depth
 );
 
+  localparam int TESTS = 2;
+  localparam int T_LINE = 0;
+  localparam int T_RERUN = 1;
   localparam int LO_W = 16;
-  localparam int HI_W = 10;
+  localparam int HI_W = 9;
+  localparam int BOUND_W = LO_W + HI_W;
   localparam int FRAC_W = 8;
-  localparam int SLOPE_W = PM_W + NMAX_LOG - 1;
+  localparam int SLOPE_W = 8;
+  localparam int RISE_W = SLOPE_W + PM_W;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
+
 
   function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
-  logic [PM_W-1:0] slope_r;
-  logic [SLOPE_W-1:0] slope_shift_r;
+  // bound at the start of a pass, offset times the channel magnitude
+  function automatic logic [BOUND_W-1:0] base(input logic [PM_W-1:0] offset,
+                                              input logic [MU_W-1:0] mu);
+    return BOUND_W'(offset) * BOUND_W'(mu);
+  endfunction
+
+  // offsets of the line and of the rerun bound, which share the slope of the line
+  logic [TESTS-1:0][PM_W-1:0] offset_r;
+  logic [SLOPE_W-1:0] slope_r;
+  logic open_r;
+  logic base_due_r;
+  logic [RISE_W-1:0] rise_r;
   logic [LIST-1:0][PM_W-1:0] check_pm;
 
-  // bound 256 o + i s in two parts, the lower carry reaching the upper part a cycle later
-  logic [LO_W-1:0] lo_r;
-  logic carry_r;
-  logic [SLOPE_W-LO_W-1:0] hi_add_r;
-  logic [HI_W-1:0] hi_r;
-  logic [LO_W:0] lo_sum;
-  logic [PM_W-1:0] bound;
-  logic bound_over;
+  // bounds below 2^25 in two parts, the lower carry reaching the upper part a cycle later
+  logic [TESTS-1:0][LO_W-1:0] lo_r;
+  logic [TESTS-1:0] carry_r;
+  logic [RISE_W-LO_W-1:0] hi_add_r;
+  logic [TESTS-1:0][HI_W-1:0] hi_r;
+  logic [TESTS-1:0][LO_W:0] lo_sum;
+  logic [TESTS-1:0][PM_W-1:0] bound;
 
   // min tree
   logic chk1_valid_r;
@@ -61,15 +84,16 @@ module ht_sclline
   logic chk2_abort_r;
   logic [K_W-1:0] chk2_depth_r;
   logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [LO_W-1:0] chk2_lo_r;
+  logic [TESTS-1:0][LO_W-1:0] chk2_lo_r;
   logic chk3_valid_r;
   logic chk3_abort_r;
   logic [K_W-1:0] chk3_depth_r;
   logic [PM_W-1:0] chk3_metric_r;
-  logic chk3_cross_r;
+  logic [TESTS-1:0] chk3_cross_r;
 
   // first crossing
   logic hit_r;
+  logic hit_in_line_r;
   logic [PM_W-1:0] hit_metric_r;
   logic [K_W-1:0] hit_depth_r;
 
@@ -77,41 +101,55 @@ module ht_sclline
     for (int l = 0; l < LIST; l++) check_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
   end
 
-  // slope raised by the size of the next leaf or node
+  // words of the pass, and the rise of the next check, slope times its frozen magnitudes,
+  // registered one cycle ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      offset_r <= '0;
       slope_r <= '0;
-      slope_shift_r <= '0;
+      open_r <= 1'b0;
+      base_due_r <= 1'b0;
+      rise_r <= '0;
     end else begin
-      if (i_load) slope_r <= i_line.slope;
-      slope_shift_r <= SLOPE_W'(slope_r) << i_size_log;
+      base_due_r <= i_load;
+      if (i_load) begin
+        offset_r[T_LINE] <= i_line.offset;
+        offset_r[T_RERUN] <= i_rerun_offset;
+        slope_r <= i_line.slope;
+        open_r <= i_line.offset == LINE_OPEN;
+      end
+      rise_r <= RISE_W'(slope_r) * RISE_W'(i_mag);
     end
   end
 
-  assign lo_sum = {1'b0, lo_r} + {1'b0, slope_shift_r[LO_W-1:0]};
-  assign bound = {hi_r[LO_W-FRAC_W-1:0], chk2_lo_r[LO_W-1:FRAC_W]};
-  assign bound_over = |hi_r[HI_W-1:LO_W-FRAC_W];
+  always_comb begin
+    for (int t = 0; t < TESTS; t++) begin
+      lo_sum[t] = {1'b0, lo_r[t]} + {1'b0, rise_r[LO_W-1:0]};
+      bound[t]  = {hi_r[t][LO_W-FRAC_W-1:0], chk2_lo_r[t][LO_W-1:FRAC_W]};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lo_r <= '0;
-      carry_r <= 1'b0;
+      carry_r <= '0;
       hi_add_r <= '0;
       hi_r <= '0;
-    end else if (i_load) begin
-      lo_r <= {i_line.offset[FRAC_W-1:0], FRAC_W'(0)};
-      carry_r <= 1'b0;
+    end else if (base_due_r) begin
+      for (int t = 0; t < TESTS; t++) {hi_r[t], lo_r[t]} <= base(offset_r[t], i_mu);
+      carry_r  <= '0;
       hi_add_r <= '0;
-      hi_r <= HI_W'(i_line.offset[PM_W-1:FRAC_W]);
     end else begin
-      if (i_check) lo_r <= lo_sum[LO_W-1:0];
-      carry_r  <= i_check && lo_sum[LO_W];
-      hi_add_r <= i_check ? slope_shift_r[SLOPE_W-1:LO_W] : '0;
-      hi_r     <= hi_r + HI_W'(hi_add_r) + HI_W'(carry_r);
+      hi_add_r <= i_check ? rise_r[RISE_W-1:LO_W] : '0;
+      for (int t = 0; t < TESTS; t++) begin
+        if (i_check) lo_r[t] <= lo_sum[t][LO_W-1:0];
+        carry_r[t] <= i_check && lo_sum[t][LO_W];
+        hi_r[t] <= hi_r[t] + HI_W'(hi_add_r) + HI_W'(carry_r[t]);
+      end
     end
   end
 
-  // min tree, its last level also compares both halves with the line
+  // min tree, its last level also compares both halves with the bounds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chk1_valid_r <= 1'b0;
@@ -136,7 +174,7 @@ module ht_sclline
       chk3_abort_r <= 1'b0;
       chk3_depth_r <= '0;
       chk3_metric_r <= '0;
-      chk3_cross_r <= 1'b0;
+      chk3_cross_r <= '0;
     end else begin
       if (i_check) begin
         chk1_abort_r <= i_check_abort;
@@ -157,23 +195,28 @@ module ht_sclline
         chk3_abort_r  <= chk2_abort_r;
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
-        chk3_cross_r  <= !bound_over && chk2_min_r[0] > bound && chk2_min_r[1] > bound;
+        for (int t = 0; t < TESTS; t++) begin
+          chk3_cross_r[t] <= !open_r && !hi_r[t][HI_W-1] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
+        end
       end
     end
   end
 
-  // a crossing at a crc abort is reported through o_in_line only, the abort takes precedence
-  assign o_stop = chk3_valid_r && chk3_cross_r && !chk3_abort_r && !hit_r && i_enable;
+  // a crossing at a crc abort ends nothing, the abort takes precedence; o_in_line is the rerun
+  // test of the last check, or of the crossing
+  assign o_stop = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r && i_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hit_r <= 1'b0;
+      hit_in_line_r <= 1'b0;
       hit_metric_r <= '0;
       hit_depth_r <= '0;
     end else if (i_load) begin
       hit_r <= 1'b0;
     end else if (o_stop) begin
       hit_r <= 1'b1;
+      hit_in_line_r <= !chk3_cross_r[T_RERUN];
       hit_metric_r <= chk3_metric_r;
       hit_depth_r <= chk3_depth_r;
     end
@@ -181,56 +224,74 @@ module ht_sclline
 
   assign o_busy = chk1_valid_r || chk2_valid_r || chk3_valid_r;
   assign o_done = chk3_valid_r;
-  assign o_in_line = !chk3_cross_r;
+  assign o_in_line = hit_r ? hit_in_line_r : !chk3_cross_r[T_RERUN];
   assign o_hit = hit_r;
   assign o_metric = hit_r ? hit_metric_r : chk3_metric_r;
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;
 
 `ifndef SYNTHESIS
-  // a shadow of the rule in plain integers, carried along the check stages
-  localparam int LINE_W = HI_W + LO_W;
-  int unsigned leaves_r;
-  logic [PM_W-1:0] offset_r;
-  logic [LINE_W-1:0] line_expect;
+  // a shadow of the rule in plain integers: o mu plus the slope times the magnitudes summed so far
+  longint unsigned mag_total_r;
+  longint unsigned mu_r;
+  longint unsigned shadow_offset_r[TESTS];
+  longint unsigned shadow_slope_r;
+  longint unsigned line_expect[TESTS];
   logic [PM_W-1:0] min_expect;
-  logic [2:0][LINE_W-1:0] line_expect_r;
+  longint unsigned line_expect_r[3][TESTS];
   logic [2:0][PM_W-1:0] min_expect_r;
-  logic [STAGE_W-1:0] size_log_r;
+  logic [PM_W-1:0] mag_r;
+  logic [1:0] since_load_r;
 
   always_comb begin
-    line_expect = LINE_W'(offset_r) * LINE_W'(256)
-        + LINE_W'(leaves_r + (1 << size_log_r)) * LINE_W'(slope_r);
+    for (int t = 0; t < TESTS; t++) begin
+      line_expect[t] = shadow_offset_r[t] * mu_r + (mag_total_r + longint'(mag_r)) * shadow_slope_r;
+    end
     min_expect = PM_SAT;
     for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load) offset_r <= i_line.offset;
-    if (!i_rst_n || i_load) leaves_r <= 0;
-    else if (i_check) leaves_r <= leaves_r + (1 << size_log_r);
-    line_expect_r <= {line_expect_r[1:0], line_expect};
+    if (i_load) begin
+      shadow_offset_r[T_LINE] <= longint'(i_line.offset);
+      shadow_offset_r[T_RERUN] <= longint'(i_rerun_offset);
+      shadow_slope_r <= longint'(i_line.slope);
+    end
+    if (base_due_r) mu_r <= longint'(i_mu);
+    if (!i_rst_n || i_load) mag_total_r <= 0;
+    else if (i_check) mag_total_r <= mag_total_r + longint'(mag_r);
+    line_expect_r[2] <= line_expect_r[1];
+    line_expect_r[1] <= line_expect_r[0];
+    line_expect_r[0] <= line_expect;
     min_expect_r <= {min_expect_r[1:0], min_expect};
-    size_log_r <= i_size_log;
+    mag_r <= i_mag;
+    if (!i_rst_n || i_load) since_load_r <= '0;
+    else if (since_load_r != '1) since_load_r <= since_load_r + 1'b1;
   end
 
-  a_line_sum :
+  for (genvar t = 0; t < TESTS; t++) begin : g_shadow
+    a_line_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chk2_valid_r |-> {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
+    a_line_cross :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chk3_valid_r |-> chk3_cross_r[t] == (shadow_offset_r[T_LINE] != longint'(LINE_OPEN)
+            && 256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
+  end
+
+  // the bound stays below 2^25, so the upper part never carries out
+  a_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk2_valid_r |-> {hi_r, chk2_lo_r} == line_expect_r[1]);
+      chk2_valid_r |-> line_expect_r[1][T_LINE] < (longint'(1) << 25)
+          && line_expect_r[1][T_RERUN] < (longint'(1) << 25));
   a_line_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
-  a_line_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk3_valid_r |-> chk3_cross_r == ({2'b00, chk3_metric_r, 8'h00} > line_expect_r[2]));
-  a_line_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves_r <= NMAX);
-  a_line_default :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slope_r == '0 && offset_r == PM_SAT |-> !o_stop);
   a_line_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> !o_stop);
   a_load_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !i_check);
+  a_base_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> since_load_r == '1);
 `endif
 
 endmodule
