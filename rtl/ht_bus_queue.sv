@@ -61,10 +61,14 @@ module ht_bus_queue
     return merged;
   endfunction
 
-  // start value of a partial write to a word not written since its slot became the tail; an
-  // unwritten line word still takes its default from LINE_DEFAULTS when the job is loaded
+  // start value of a write to a word not written since its slot became the tail, so that the
+  // bytes of a clear strobe keep the value the word would have had unwritten
   function automatic logic [31:0] word_default(input logic [SLOT_WORD_W-1:0] word);
-    if (word >= SLOT_WORD_W'(JW_LINE) && word < SLOT_WORD_W'(JW_LINE + LINES)) return LINE_DEFAULT;
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < LEVELS; g++) begin
+        if (word == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) return LINE_DEFAULTS[s][g];
+      end
+    end
     return '0;
   endfunction
 
