@@ -152,6 +152,7 @@ module ht_tb
 
   `include "ht_tb_extra_tests.svh"
   `include "ht_tb_system_tests.svh"
+  `include "ht_tb_line_tests.svh"
 
   always @(posedge clk) begin
     if (env != null)
@@ -205,6 +206,7 @@ module ht_tb
     why = "";
     run_system_test(test_name, extra, why);
     if (!extra) run_extra_test(test_name, extra, why);
+    if (!extra) run_line_test(test_name, extra, why);
     if (!extra) env.run_test(test_name, why);
     finish_test(why);
   end

@@ -459,6 +459,15 @@ package ht_tb_env_pkg;
     function string ref_cover_text(bit list8);
       return "no reference model";
     endfunction
+
+    function void tree_walk(cand_word_t cand, ref walk_step_t steps[$]);
+      steps.delete();
+    endfunction
+
+    function pass_end_t pass_end(job_c job, int i, bit adaptive);
+      pass_end_t none;
+      return none;
+    endfunction
 `else
 
     // decoding events of the model over the jobs loaded since the last clear
@@ -527,6 +536,130 @@ package ht_tb_env_pkg;
       job.exp_stats = ht_ref_pkg::ref_last_stats();
       job.exp_known = 1'b1;
       return 1'b1;
+    endfunction
+
+    // Tree walk of a candidate's code: at every leaf the first node on the way down that a node
+    // decoder takes whole, else the single leaf.
+    function void tree_walk(cand_word_t cand, ref walk_step_t steps[$]);
+      code_t code;
+      bit frozen[NMAX];
+      int role[K_MAX];
+      node_class_e cls[2*NMAX];
+      int size;
+      int n_log;
+      int leaf;
+      int info;
+      steps.delete();
+      code = ht_ref_pkg::ref_code(int'(cand.a), int'(cand.level));
+      ht_ref_pkg::ref_tables(code, frozen, role, cls);
+      n_log = int'(code.n_log);
+      size = 1 << n_log;
+      leaf = 0;
+      info = 0;
+      while (leaf < size) begin
+        walk_step_t step;
+        int top;
+        step.leaf = leaf;
+        step.width = 1;
+        step.kind = frozen[leaf] ? NODE_RATE0 : NODE_REP;
+        top = 0;
+        while (top < n_log - 1 && ((leaf >> top) & 1) == 0) top++;
+        for (int stage = top; stage >= 1; stage--) begin
+          node_class_e c;
+          int limit;
+          c = cls[(1<<(n_log-stage))+(leaf>>stage)];
+          case (c)
+            NODE_RATE0: limit = n_log;
+            NODE_RATE1: limit = RATE1_MAX_LOG;
+            NODE_REP: limit = REP_MAX_LOG;
+            NODE_SPC: limit = SPC_MAX_LOG;
+            default: limit = -1;
+          endcase
+          if (stage <= limit) begin
+            step.width = 1 << stage;
+            step.kind  = c;
+            break;
+          end
+        end
+        step.info_before = info;
+        step.info = 0;
+        for (int i = leaf; i < leaf + step.width; i++) step.info += int'(!frozen[i]);
+        info += step.info;
+        leaf += step.width;
+        steps.push_back(step);
+      end
+    endfunction
+
+    // Candidate i of a job decoded alone by the model. The steps each pass visited are the
+    // node and leaf events the model counted, so the pass ended at that step of the tree walk.
+    function pass_end_t pass_end(job_c job, int i, bit adaptive);
+      pass_end_t result;
+      ht_ref_pkg::ref_job_t rj;
+      record_t rec[$];
+      int unsigned saved[2][ht_ref_pkg::COV_EVENTS];
+      walk_step_t steps[$];
+      saved = ht_ref_pkg::ref_cover;
+      rj.cand_count = 1;
+      rj.rnti_count = job.rnti_count;
+      foreach (rj.rnti[r]) rj.rnti[r] = job.rnti[r];
+      foreach (rj.cand[c]) rj.cand[c] = (c == 0) ? job.cand[i] : '0;
+      for (int s = 0; s < 2; s++) begin
+        for (int g = 0; g < LEVELS; g++) begin
+          rj.line[s][g] = line_t'(job.line[LEVELS*s+g]);
+          rj.line_written[s][g] = job.line_given[LEVELS*s+g];
+        end
+      end
+      ht_ref_pkg::ref_cover_clear();
+      ht_ref_pkg::ref_decode_job(rj, job.llr, job.cce_error, rec, adaptive);
+      result.rec = rec[0];
+      result.stats = ht_ref_pkg::ref_last_stats();
+      tree_walk(job.cand[i], steps);
+      for (int s = 0; s < 2; s++) begin
+        int unsigned counts[ht_ref_pkg::COV_EVENTS];
+        int seen[6];
+        int visited;
+        counts = ht_ref_pkg::ref_cover[s];
+        visited = int'(counts[ht_ref_pkg::COV_FROZEN_LEAF] + counts[ht_ref_pkg::COV_INFO_LEAF] +
+            counts[ht_ref_pkg::COV_RATE0] + counts[ht_ref_pkg::COV_RATE1] +
+            counts[ht_ref_pkg::COV_REP] + counts[ht_ref_pkg::COV_SPC]);
+        result.decoded[s] = visited > 0;
+        result.found[s] = counts[ht_ref_pkg::COV_FOUND] != 0;
+        result.crc_abort[s] = counts[ht_ref_pkg::COV_CRC_ABORT] != 0;
+        result.line_abort[s] = counts[ht_ref_pkg::COV_LINE_ABORT] != 0;
+        result.steps[s] = visited;
+        result.last[s] = '{0, 0, NODE_GENERAL, 0, 0};
+        if (visited == 0) continue;
+        if (visited > steps.size()) begin
+          tb_error($sformatf("candidate %0d: the model visits %0d steps of a walk of %0d", i,
+                             visited, steps.size()));
+          continue;
+        end
+        result.last[s] = steps[visited-1];
+
+        // the walk up to that step must hold exactly the events the model counted
+        foreach (seen[e]) seen[e] = 0;
+        for (int v = 0; v < visited; v++) begin
+          if (steps[v].width == 1) seen[(steps[v].kind == NODE_RATE0) ? 0 : 1]++;
+          else
+            case (steps[v].kind)
+              NODE_RATE0: seen[2]++;
+              NODE_RATE1: seen[3]++;
+              NODE_REP: seen[4]++;
+              default: seen[5]++;
+            endcase
+        end
+        if (seen[0] != int'(counts[ht_ref_pkg::COV_FROZEN_LEAF]) ||
+            seen[1] != int'(counts[ht_ref_pkg::COV_INFO_LEAF]) ||
+            seen[2] != int'(counts[ht_ref_pkg::COV_RATE0]) ||
+            seen[3] != int'(counts[ht_ref_pkg::COV_RATE1]) ||
+            seen[4] != int'(counts[ht_ref_pkg::COV_REP]) ||
+            seen[5] != int'(counts[ht_ref_pkg::COV_SPC]))
+          tb_error($sformatf(
+                   "candidate %0d list %0d: model events differ from the first %0d steps of the tree walk",
+                   i, (s != 0) ? LIST : 2, visited));
+      end
+      ht_ref_pkg::ref_cover = saved;
+      return result;
     endfunction
 `endif
 

@@ -10,6 +10,24 @@ package ht_tb_pkg;
   // cycles between a job's last write response and the interrupt bits it sets
   localparam int IRQ_MARGIN = 8;
 
+  // line words that software writes, against the Es/N0 of the coreset in 0.01 dB
+  localparam int LINE_ROWS = 1;
+  localparam int LINE_SNR_CDB[LINE_ROWS] = '{600};
+  localparam logic [31:0] LINE_TABLE[LINE_ROWS][LINES] = '{
+      '{
+          32'hFFFF_0000,
+          32'h0040_0000,
+          32'h00E0_0000,
+          32'h0180_0000,
+          32'h0200_0000,
+          32'hFFFF_0000,
+          32'h0040_0000,
+          32'h00E0_0000,
+          32'h0180_0000,
+          32'h0200_0000
+      }
+  };
+
   // memory map of the tests
   localparam logic [AXI_ADDR_W-1:0] RING_AT = 40'h00_0008_0000;
   localparam logic [AXI_ADDR_W-1:0] LLR_AT = 40'h00_0010_0000;
@@ -222,6 +240,7 @@ package ht_tb_pkg;
     tx_c tx[$];
     logic [31:0] line[LINES];
     bit line_given[LINES];
+    bit line_table;
 
     // coreset, LLR j of CCE c at 108 c + j
     logic [LLR_IN_W-1:0] llr[$];
@@ -253,6 +272,7 @@ package ht_tb_pkg;
         line[i] = LINE_DEFAULT;
         line_given[i] = 1'b0;
       end
+      line_table = 1'b0;
       foreach (cce_error[i]) cce_error[i] = 1'b0;
       exp_known = 1'b0;
       exp_stats = '0;
@@ -284,6 +304,41 @@ package ht_tb_pkg;
       endcase
     endfunction
   endclass
+
+  // one step of the tree walk of a pass: a node decoded whole, or a single leaf of width 1
+  typedef struct {
+    int leaf;
+    int width;
+    node_class_e kind;
+    int info_before;
+    int info;
+  } walk_step_t;
+
+  // how the passes of one candidate ended, by list size (0 for 2, 1 for 8)
+  typedef struct {
+    bit decoded[2];
+    bit found[2];
+    bit crc_abort[2];
+    bit line_abort[2];
+    int steps[2];
+    walk_step_t last[2];
+    record_t rec;
+    job_stats_t stats;
+  } pass_end_t;
+
+  function automatic string step_str(walk_step_t step);
+    string kind;
+    if (step.width == 1) kind = (step.kind == NODE_RATE0) ? "frozen leaf" : "information leaf";
+    else
+      case (step.kind)
+        NODE_RATE0: kind = "rate-0 node";
+        NODE_RATE1: kind = "rate-1 node";
+        NODE_REP: kind = "repetition node";
+        default: kind = "SPC node";
+      endcase
+    return $sformatf("%s of %0d at leaves %0d to %0d, %0d information bits before it", kind,
+                     step.width, step.leaf, step.leaf + step.width - 1, step.info_before);
+  endfunction
 
   // candidate check of the record table
   function automatic bit cand_is_valid(cand_word_t c);
@@ -327,6 +382,32 @@ package ht_tb_pkg;
         r.metric,
         r.payload
     );
+  endfunction
+
+  // Es/N0 of a job's coreset in dB, from the noise of the channel plant per real dimension
+  function automatic real job_es_n0_db(job_c job);
+    if (!job.has_noise || job.sigma == 0.0) return 99.0;
+    return -20.0 * $log10(job.sigma);
+  endfunction
+
+  // row of the line table that software takes for a coreset: the highest SNR not above the
+  // coreset's, -1 below the lowest row
+  function automatic int line_row(real es_n0_db);
+    int row;
+    row = -1;
+    for (int r = 0; r < LINE_ROWS; r++) if (real'(LINE_SNR_CDB[r]) / 100.0 <= es_n0_db + 1.0e-6) row = r;
+    return row;
+  endfunction
+
+  // every line word of a job from the table row for its SNR
+  function automatic void table_lines(job_c job);
+    int row;
+    row = line_row(job_es_n0_db(job));
+    if (row < 0) row = 0;
+    for (int w = 0; w < LINES; w++) begin
+      job.line[w] = LINE_TABLE[row][w];
+      job.line_given[w] = 1'b1;
+    end
   endfunction
 
   // vector file reader
@@ -405,7 +486,10 @@ package ht_tb_pkg;
         void'(parse_hex(w[2], value));
         job.line[w[1].atoi()] = value[31:0];
         job.line_given[w[1].atoi()] = 1'b1;
+      end else if (w[0] == "lines" && job != null && w.size() == 2 && w[1] == "table") begin
+        job.line_table = 1'b1;
       end else if (w[0] == "end" && job != null) begin
+        if (job.line_table) table_lines(job);
         jobs.push_back(job);
         job = null;
       end else begin

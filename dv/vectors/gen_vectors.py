@@ -159,6 +159,11 @@ def parse(text):
                     raise CaseError("line offset and slope are 16-bit values")
                 word = 5 * (size == 8) + hc.LEVELS.index(level)
                 job.lines.append(f"line {word} {offset << 16 | slope:08x}")
+            elif key == "lines":
+                args_count(words, 1, 1)
+                if words[1] != "table":
+                    raise CaseError("lines takes the word table")
+                job.lines.append("lines table")
             elif key == "noise":
                 args_count(words, 3, 3)
                 if job.noise is not None:

@@ -1,0 +1,427 @@
+// tests of the metric line and the rerun test, with line words from the table of ht_tb_pkg
+
+// copy of a job with some of its candidates, on the same coreset
+function automatic job_c sub_job(job_c job, int keep[$], string name);
+  job_c part;
+  part = new job;
+  part.name = name;
+  part.cand.delete();
+  foreach (keep[i]) part.cand.push_back(job.cand[keep[i]]);
+  part.exp_rec.delete();
+  part.exp_known = 1'b0;
+  return part;
+endfunction
+
+// the same job with its noise drawn from another seed
+function automatic job_c reseeded(job_c job, int nseed);
+  job_c other;
+  other = new job;
+  other.nseed = nseed;
+  other.llr.delete();
+  plant_job(other);
+  return other;
+endfunction
+
+// every line word written with the word that never ends a pass
+function automatic job_c without_lines(job_c job);
+  job_c open;
+  open = new job;
+  for (int w = 0; w < LINES; w++) begin
+    open.line[w] = LINE_DEFAULT;
+    open.line_given[w] = 1'b1;
+  end
+  return open;
+endfunction
+
+// index of the candidate that carries a transmitted DCI, -1 when none does
+function automatic int tx_cand(job_c job, tx_c tx);
+  foreach (job.cand[i]) begin
+    if (int'(job.cand[i].first_cce) == tx.first_cce && int'(job.cand[i].level) == tx.level &&
+        int'(job.cand[i].a) == tx.a)
+      return i;
+  end
+  return -1;
+endfunction
+
+// the list size of the last pass of a candidate, 0 for 2 and 1 for 8
+function automatic int last_list(pass_end_t pe);
+  return pe.decoded[1] ? 1 : 0;
+endfunction
+
+// a job run alone, its statistics read back after it
+task automatic run_alone(job_c job, string what, output job_stats_t seen);
+  job_c one[$];
+  logic [31:0] value;
+  one.push_back(job);
+  env.run_jobs(one, 64, what);
+  env.reg_read(REG_STAT_PASSES, value);
+  seen.passes = value;
+  env.reg_read(REG_STAT_RERUNS, value);
+  seen.reruns = value;
+  env.reg_read(REG_STAT_ABORTS, value);
+  seen.aborts = value;
+  env.reg_read(REG_STAT_DEPTH, value);
+  seen.depth = value;
+endtask
+
+// A noise pass ended on the line at the end of a rate-0 node and one at a single leaf, each
+// taken from the model and run as a job of one candidate, so that its statistics give the
+// depth at which the block ended it.
+task automatic test_line_end(output string why);
+  job_c list[$];
+  string kinds[2];
+  kinds = '{"rate-0 node", "single leaf"};
+  env.load_vectors(list, why);
+  if (why != "") return;
+  foreach (list[k]) begin
+    if (list[k].tx.size() != 0) begin
+      why = $sformatf("%s: job %0d carries a DCI", env.vec_path, k);
+      return;
+    end
+  end
+  env.memory_for_bound();
+  for (int want = 0; want < 2; want++) begin
+    job_c picked;
+    pass_end_t pe;
+    int tries;
+    picked = null;
+    for (tries = 0; tries < 8 && picked == null; tries++) begin
+      foreach (list[k]) begin
+        job_c job;
+        job = (tries == 0) ? list[k] : reseeded(list[k], list[k].nseed + 1000 * tries);
+        foreach (job.cand[i]) begin
+          int fin;
+          int keep[$];
+          if (picked != null || !cand_is_valid(job.cand[i])) continue;
+          pe  = env.pass_end(job, i, env.adaptive_en);
+          fin = last_list(pe);
+          if (pe.stats.passes != 1 || !pe.line_abort[fin] || pe.crc_abort[fin]) continue;
+          if (want == 0 && !(pe.last[fin].kind == NODE_RATE0 && pe.last[fin].width > 1)) continue;
+          if (want == 1 && pe.last[fin].width != 1) continue;
+          keep.push_back(i);
+          picked = sub_job(job, keep, $sformatf("%s, noise seed %0d, candidate %0d", kinds[want],
+                                                job.nseed, i));
+        end
+      end
+    end
+    if (picked == null) begin
+      tb_error($sformatf("line_end: the model ends no single noise pass on the line at a %s",
+                         kinds[want]));
+      continue;
+    end
+    begin
+      job_stats_t seen;
+      int fin;
+      int depth;
+      record_t r;
+      fin = last_list(pe);
+      depth = pe.last[fin].info_before + pe.last[fin].info;
+      $display(
+          "line_end: %s (cce %0d level %0d A %0d) at list size %0d ends on the line at the %s, depth %0d, metric %0d",
+          picked.name, picked.cand[0].first_cce, picked.cand[0].level, picked.cand[0].a,
+          fin ? LIST : 2, step_str(pe.last[fin]), depth, pe.rec.metric);
+      run_alone(picked, {test_name, " ", kinds[want]}, seen);
+      r = env.act_rec[env.g_total-1];
+      if (r.status != ST_NOT_FOUND || !r.aborted)
+        tb_error($sformatf("line_end %s: record %s, a line abort expected", kinds[want], rec_str(r)
+                 ));
+      if (pe.stats.depth != 32'(depth))
+        tb_error($sformatf("line_end %s: model depth %0d, the walk gives %0d", kinds[want],
+                           pe.stats.depth, depth));
+      if (seen.passes != 1 || seen.aborts != 1 || seen.depth != 32'(depth))
+        tb_error($sformatf(
+                 "line_end %s: passes %0d aborts %0d depth %0d, expected 1 1 %0d",
+                 kinds[want],
+                 seen.passes,
+                 seen.aborts,
+                 seen.depth,
+                 depth
+                 ));
+    end
+  end
+endtask
+
+// DCIs at the lowest SNR of the line table. The noise seed is the first from the case's whose
+// DCIs the model finds at list size 8 with lines that never end a pass; the table's words
+// must then end none of them on the line, and each must be found.
+task automatic test_line_low_snr(output string why);
+  job_c list[$];
+  int checked;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  checked = 0;
+  foreach (list[k]) begin
+    bit decodable;
+    if (list[k].tx.size() == 0 || !list[k].line_table) begin
+      why = $sformatf("%s: job %0d needs DCIs and the line table", env.vec_path, k);
+      return;
+    end
+    decodable = 1'b0;
+    for (int tries = 0; tries < 32 && !decodable; tries++) begin
+      job_c job;
+      job_c open;
+      job = (tries == 0) ? list[k] : reseeded(list[k], list[k].nseed + tries);
+      open = without_lines(job);
+      decodable = 1'b1;
+      foreach (job.tx[t]) begin
+        int i;
+        pass_end_t pe;
+        i = tx_cand(job, job.tx[t]);
+        if (i < 0) continue;
+        pe = env.pass_end(open, i, 1'b0);
+        if (pe.rec.status != ST_FOUND || pe.rec.payload != job.tx[t].payload) decodable = 1'b0;
+      end
+      if (decodable) list[k] = job;
+    end
+    if (!decodable) begin
+      why = $sformatf("%s: job %0d has no noise seed whose DCIs list size 8 decodes", env.vec_path,
+                      k);
+      return;
+    end
+    foreach (list[k].tx[t]) begin
+      int i;
+      pass_end_t pe;
+      i = tx_cand(list[k], list[k].tx[t]);
+      if (i < 0) continue;
+      pe = env.pass_end(list[k], i, env.adaptive_en);
+      checked++;
+      $display("line_low_snr: job %0d (Es/N0 %0.2f dB, noise seed %0d) candidate %0d level %0d: %s",
+               k, job_es_n0_db(list[k]), list[k].nseed, i, list[k].cand[i].level, rec_str(pe.rec));
+      for (int s = 0; s < 2; s++) begin
+        if (pe.line_abort[s])
+          tb_error($sformatf(
+                   "line_low_snr: job %0d candidate %0d, the DCI ends on the line at list size %0d at the %s",
+                   k,
+                   i,
+                   (s != 0) ? LIST : 2,
+                   step_str(
+                       pe.last[s]
+                   )
+                   ));
+      end
+    end
+  end
+  env.sent_noisy = 1'b1;
+  env.tx_checked = 0;
+  env.memory_for_bound();
+  env.run_jobs(list, 64, test_name);
+  if (env.tx_checked != checked)
+    tb_error($sformatf("%0d of %0d DCIs checked against their payload", env.tx_checked, checked));
+endtask
+
+// A DCI that the list-2 pass loses, rerun at list size 8 and found. The noise seed is the first
+// from the case's for which the model of the adaptive list does so on some DCI of the job.
+task automatic test_rerun_found(output string why);
+  job_c list[$];
+  int chosen[$];
+  env.load_vectors(list, why);
+  if (why != "") return;
+  foreach (list[k]) begin
+    int pick;
+    pick = -1;
+    for (int tries = 0; tries < 64 && pick < 0; tries++) begin
+      job_c job;
+      job = (tries == 0) ? list[k] : reseeded(list[k], list[k].nseed + tries);
+      foreach (job.tx[t]) begin
+        int i;
+        pass_end_t pe;
+        i = tx_cand(job, job.tx[t]);
+        if (i < 0 || pick >= 0) continue;
+        pe = env.pass_end(job, i, 1'b1);
+        if (pe.decoded[0] && !pe.found[0] && pe.decoded[1] && pe.found[1] && pe.rec.reran &&
+            pe.rec.status == ST_FOUND && pe.rec.payload == job.tx[t].payload) begin
+          pick = i;
+          list[k] = job;
+          $display(
+              "rerun_found: job %0d (Es/N0 %0.2f dB, noise seed %0d) candidate %0d level %0d A %0d: list size 2 %s at the %s, list size 8 found",
+              k, job_es_n0_db(job), job.nseed, i, job.cand[i].level, job.cand[i].a,
+              pe.crc_abort[0] ? "crc abort" : (pe.line_abort[0] ? "line abort" : "not found"),
+              step_str(pe.last[0]));
+        end
+      end
+    end
+    if (pick < 0) begin
+      why = $sformatf("%s: job %0d, the model reruns and finds no DCI within 64 noise seeds",
+                      env.vec_path, k);
+      return;
+    end
+    chosen.push_back(pick);
+  end
+  env.memory_for_bound();
+  env.run_jobs(list, 64, test_name);
+  foreach (list[k]) begin
+    record_t r;
+    longint g;
+    g = list[k].g_start + chosen[k];
+    if (!env.act_rec.exists(g)) begin
+      tb_error($sformatf("rerun_found: record of job %0d candidate %0d not read", k, chosen[k]));
+      continue;
+    end
+    r = env.act_rec[g];
+    if (r.status != ST_FOUND || r.reran != env.adaptive_en)
+      tb_error($sformatf("rerun_found: job %0d candidate %0d record %s, found%s expected", k,
+                         chosen[k], rec_str(r), env.adaptive_en ? " with the rerun flag" : ""));
+  end
+endtask
+
+// Line words staged before a reset are gone after it: the first job writes no line word and
+// takes the defaults, the next writes the table's words, the one after none again.
+task automatic test_line_reset_words(output string why);
+  job_c list[$];
+  job_c jobs3[$];
+  bit differ;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  if (!list[0].line_table) begin
+    why = $sformatf("%s: job 0 does not take the line table", env.vec_path);
+    return;
+  end
+  for (int j = 0; j < 3; j++) begin
+    job_c copy;
+    copy = new list[0];
+    jobs3.push_back(copy);
+  end
+  foreach (jobs3[j]) begin
+    jobs3[j].name = $sformatf("%s, %s", list[0].name, (j == 1) ? "table words" : "no line word");
+    if (j != 1) foreach (jobs3[j].line_given[w]) jobs3[j].line_given[w] = 1'b0;
+  end
+
+  // the table's words staged, then reset
+  env.set_ring(RING_AT, 64);
+  for (int w = 0; w < LINES; w++)
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * (JW_LINE + w)), list[0].line[w], OKAY, 4'hF,
+                  "line word before the reset");
+  env.apply_reset(8);
+
+  env.memory_for_bound();
+  env.run_jobs(jobs3, 64, test_name);
+  differ = jobs3[0].exp_stats != jobs3[1].exp_stats;
+  foreach (jobs3[0].exp_rec[i]) if (jobs3[0].exp_rec[i] != jobs3[1].exp_rec[i]) differ = 1'b1;
+  if (!differ) tb_error("line_reset_words: the table's words change no record or statistic");
+  $display("line_reset_words: statistics with the defaults %0d %0d %0d %0d, with the table %0d %0d %0d %0d",
+           jobs3[0].exp_stats.passes, jobs3[0].exp_stats.reruns, jobs3[0].exp_stats.aborts,
+           jobs3[0].exp_stats.depth, jobs3[1].exp_stats.passes, jobs3[1].exp_stats.reruns,
+           jobs3[1].exp_stats.aborts, jobs3[1].exp_stats.depth);
+endtask
+
+// Mean depth at abort of the noise candidates of a job at the ports. The candidates run as one
+// job, then as one job per level and payload size, so that STAT_DEPTH over STAT_ABORTS and K
+// gives each level, and the jobs of the levels must add up to the whole.
+task automatic measure_abort_depth(job_c job, string what, output bit met);
+  longint depth[LEVELS];
+  longint bits[LEVELS];
+  longint aborts[LEVELS];
+  longint depth_all;
+  longint bits_all;
+  longint aborts_all;
+  int levels[LEVELS];
+  int sizes[$];
+  int noise[$];
+  job_stats_t whole;
+  levels = '{1, 2, 4, 8, 16};
+  foreach (depth[g]) begin
+    depth[g] = 0;
+    bits[g] = 0;
+    aborts[g] = 0;
+  end
+  foreach (job.cand[i]) begin
+    bit seen;
+    if (!cand_is_valid(job.cand[i]) || tx_cand_of(job, i) >= 0) continue;
+    noise.push_back(i);
+    seen = 1'b0;
+    foreach (sizes[s]) if (sizes[s] == int'(job.cand[i].a)) seen = 1'b1;
+    if (!seen) sizes.push_back(int'(job.cand[i].a));
+  end
+  run_alone(sub_job(job, noise, {what, " noise candidates"}), {what, " noise candidates"}, whole);
+  foreach (levels[g]) begin
+    foreach (sizes[s]) begin
+      int keep[$];
+      job_stats_t seen;
+      foreach (noise[n]) begin
+        if (int'(job.cand[noise[n]].level) == levels[g] && int'(job.cand[noise[n]].a) == sizes[s])
+          keep.push_back(noise[n]);
+      end
+      if (keep.size() == 0) continue;
+      run_alone(sub_job(job, keep, $sformatf("%s level %0d A %0d", what, levels[g], sizes[s])),
+                $sformatf("%s level %0d A %0d", what, levels[g], sizes[s]), seen);
+      depth[g] += longint'(seen.depth);
+      aborts[g] += longint'(seen.aborts);
+      bits[g] += longint'(seen.aborts) * longint'(sizes[s] + CRC_W);
+    end
+  end
+  met = env.found_seen == 0 && env.dup_seen == 0;
+  depth_all = 0;
+  bits_all = 0;
+  aborts_all = 0;
+  foreach (levels[g]) begin
+    bit level_met;
+    if (bits[g] == 0) continue;
+    level_met = 100 * depth[g] < 40 * bits[g];
+    met &= level_met;
+    depth_all += depth[g];
+    bits_all += bits[g];
+    aborts_all += aborts[g];
+    $display(
+        "MEASURE %s level %0d depth %0d over %0d aborted passes (%0.1f%% of the information bits), target under 40%%: %s",
+        what, levels[g], depth[g], aborts[g], 100.0 * real'(depth[g]) / real'(bits[g]),
+        level_met ? "met" : "missed");
+  end
+  if (longint'(whole.depth) != depth_all || longint'(whole.aborts) != aborts_all)
+    tb_error($sformatf(
+             "%s: depth %0d over %0d aborts as one job, %0d over %0d as jobs per level",
+             what,
+             whole.depth,
+             whole.aborts,
+             depth_all,
+             aborts_all
+             ));
+  if (bits_all == 0) begin
+    tb_error($sformatf("%s: no pass aborted", what));
+    met = 1'b0;
+    return;
+  end
+  met &= 100 * depth_all < 40 * bits_all;
+  $display(
+      "MEASURE %s depth %0d over %0d aborted passes, %0d information bits (%0.1f%%), target under 40%%, %0d detected, target 0: %s",
+      what, depth_all, aborts_all, bits_all, 100.0 * real'(depth_all) / real'(bits_all),
+      env.found_seen + env.dup_seen, met ? "met" : "missed");
+  if (env.found_seen != 0 || env.dup_seen != 0)
+    tb_error($sformatf("%s: %0d found and %0d duplicate records on noise", what, env.found_seen,
+                       env.dup_seen));
+endtask
+
+// noise-only jobs, or the noise candidates of a job with DCIs
+task automatic test_abort_depth_levels(output string why);
+  job_c list[$];
+  bit met;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  if (list.size() != 1) begin
+    why = $sformatf("%s holds %0d jobs, one is needed", env.vec_path, list.size());
+    return;
+  end
+  env.memory_for_bound();
+  measure_abort_depth(list[0], test_name, met);
+  if (!met) tb_error($sformatf("%s: mean depth at abort not under 40%% at every level", test_name));
+endtask
+
+// candidate i carries a transmitted DCI
+function automatic int tx_cand_of(job_c job, int i);
+  foreach (job.tx[t]) if (tx_cand(job, job.tx[t]) == i) return t;
+  return -1;
+endfunction
+
+task automatic run_line_test(string name, output bit handled, output string why);
+  handled = 1'b1;
+  why = "";
+  env.reader_hold = 1'b0;
+  case (name)
+    "line_end": test_line_end(why);
+    "line_low_snr": test_line_low_snr(why);
+    "rerun_found": test_rerun_found(why);
+    "line_reset_words": test_line_reset_words(why);
+    "abort_depth", "abort_depth_lines", "abort_depth36": test_abort_depth_levels(why);
+    default: handled = 1'b0;
+  endcase
+  if (handled && why == "" && errors == 0 && !REF_MODEL) why = "no reference model";
+endtask
