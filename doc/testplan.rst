@@ -78,9 +78,15 @@ which the fetch-count test recovers the CCEs fetched.
 
 Vector files are made by ``dv/vectors/gen_vectors.py`` from the case files in
 ``dv/tests/cases``. A case file holds ``seed``, ``job``, ``noise``, ``cand`` and
-``tx`` lines, and ``line S L OFFSET SLOPE`` writes the line word of list size
-``S`` (2 or 8) and level ``L``. Every codeword is decoded back by py3gpp's SC
-decoder before it is written.
+``tx`` lines. ``lines table`` writes the line words that software writes for
+the Es/N0 of the job, -20 log10 sigma: for every level whose threshold lies
+above it, the low-SNR words of both list sizes of the table in *Houting-SCL
+interface* (section Metric line words), and no word for the other levels.
+``line S L OFFSET LOW`` then writes the line word of list size ``S`` (2 or 8)
+and level ``L`` with ``O`` = ``OFFSET`` and bits 15:0 = ``LOW``. The table is
+transcribed once, as the ``TABLE_*`` constants of ``ht_tb_pkg``, and every test
+that writes line words takes them from there. Every codeword is decoded back by
+py3gpp's SC decoder before it is written.
 
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
@@ -252,13 +258,13 @@ the memory keeps to the conditions of the job bound.
      - Noise-only candidates: no found or duplicate record.
    * - ``noise_line``
      - ``noise_only``, then ``levels`` (``+VEC2``)
-     - The list-8 line words of every job are staged with offset 64 and
-       slopes 160, 192, 288, 384 and 448 for levels 1, 2, 4, 8 and 16, and the
-       list-2 words are left unwritten. Records must match the reference model
-       run with the same lines. Every noise record must be not found with the
-       abort flag set, and every DCI of ``levels`` must be found with its RNTI
-       index and payload although it was sent with noise. The statistics of
-       each job are checked after it.
+     - Every job writes the line words of the table for its Es/N0: the
+       low-SNR words of levels 1 and 2 for the noise job at 0 dB, and no word
+       for ``levels`` at 6 dB. Records must match the reference model run with
+       the same lines. Every noise record must be not found with the abort
+       flag set, and every DCI of ``levels`` must be found with its RNTI index
+       and payload although it was sent with noise. The statistics of each job
+       are checked after it.
    * - ``crc_fail``
      - ``crc_fail``
      - DCIs whose CRC fails for every RNTI of the job: every record not found.
@@ -306,15 +312,14 @@ the memory keeps to the conditions of the job bound.
    * - ``target36``
      - ``target36``
      - The 36-candidate job with first data after 40 cycles and every ready
-       low half the time. Prints ``MEASURE target36_cycles N target 22000``
-       and ``met`` or ``missed``, counting from the doorbell's response to the
-       last write response. The test fails above 22,000 cycles.
-   * - ``target36_lines``
-     - ``target36_lines``
-     - The job of ``target36`` with the line words that software writes for
-       its SNR (sigma 0.5, LLR scale 8). Level 1 is left open at both list
-       sizes, and levels 2, 4, 8 and 16 have flat lines (slope 0) with offsets
-       64, 224, 384 and 512. Measured and judged as ``target36``.
+       low half the time, with the line words that software writes for its
+       Es/N0 (6 dB, above the threshold of every level, so no word is written
+       and every level keeps its defaults). Prints ``MEASURE target36_cycles N
+       target 22000`` and ``met`` or ``missed``, counting from the doorbell's
+       response to the last write response. The test fails above 22,000
+       cycles. When the job writes line words, the same job with every word
+       left to its default runs after it and ``MEASURE
+       target36_defaults_cycles`` is printed beside the figure, not judged.
    * - ``enable_fraction``
      - ``target36``
      - The job of ``target36``, whose cycle count is not judged here. The
@@ -325,19 +330,26 @@ the memory keeps to the conditions of the job bound.
        ``MEASURE enable_fraction``.
    * - ``abort_depth``
      - ``abort_depth``
-     - A noise-only job of 48 candidates at every level, all with A = 39, and
-       its line words unwritten. The mean depth at abort, ``STAT_DEPTH`` over
-       ``STAT_ABORTS`` and K, must be under 40% of the information bits, and no
-       record may be found or duplicate. Prints ``MEASURE abort_depth`` with
-       the figure, the target and ``met`` or ``missed``.
-   * - ``abort_depth_lines``
-     - ``abort_depth_lines``
-     - The job of ``abort_depth`` at the SNR of ``target36_lines``, with its
-       line words. Judged as ``abort_depth``.
+     - A noise-only job of 48 candidates at every level, all with A = 39
+       (sigma 1.0, LLR scale 8), with the default line words. The job runs
+       whole, then as one job per level and payload size, each run alone, so
+       that ``STAT_DEPTH`` over ``STAT_ABORTS`` and K gives the mean depth at
+       abort of each level. The jobs of the levels must add up to the whole
+       job. The mean must be under 40% of the information bits at every level
+       and over all, and no record may be found or duplicate. Prints
+       ``MEASURE abort_depth level L`` for each level and ``MEASURE
+       abort_depth`` for the whole, with the target and ``met`` or
+       ``missed``.
+   * - ``abort_depth36``
+     - ``target36``
+     - The noise candidates of the 36-candidate job (the 34 that carry no
+       transmitted DCI, with the line words of ``target36``), measured and
+       judged as ``abort_depth``, one job per level and payload size.
    * - ``node_mix``
      - ``node_mix``
      - One window of noisy DCIs, other payload sizes on their CCEs and noise,
-       with line words for both list sizes. The model must decode every node
+       at 6 dB with the line words that software writes there (none, so the
+       defaults). The model must decode every node
        class and end passes on the CRC and on the line at each list size the
        build decodes, and none at list size 2 without the adaptive list. With
        the adaptive list, the model records must hold a rerun followed by
@@ -353,11 +365,61 @@ the memory keeps to the conditions of the job bound.
        list size the build decodes.
    * - ``line_words``
      - ``line_words``
-     - Two jobs that write all ten line words, tight list-2 lines in the
-       first and the line that never ends a pass at list size 2 with tight
-       list-8 lines in the second. Every word that the build uses must change
-       a record of the model when it is left unwritten, and no list-2 word may
-       change one without the adaptive list.
+     - Two jobs at -8.5 dB, below the threshold of every level, that write
+       the low-SNR words of all ten line words, the second with the open word
+       0xFFFF0000 written over its list-2 words, so that its list-2 passes
+       that are not found and not ended on the line are rerun under the
+       list-8 words. Every word that the build uses must change a record of
+       the model when it is left unwritten, and no list-2 word may change one
+       without the adaptive list.
+   * - ``line_end``
+     - ``line_end``
+     - Noise only at 6 dB with the default line words, every level at A 39
+       and 57. From the model, the first candidate whose only pass the line
+       ends at the end of a rate-0 node, and the first whose only pass it ends
+       at a repetition node of two leaves. The model's node events of a pass
+       are matched against the tree walk of the code (nodes taken whole by
+       the rules of *Houting-SCL decoder*), which gives the step at which the
+       pass ended and the information bits decided up to it. No code of the
+       block decodes a leaf alone, because no leaf pair holds an information
+       leaf ahead of a frozen one, which the test checks over every A and
+       level, so the two-leaf repetition node is the smallest step. Each
+       candidate runs as a job of its own. Its record must be not found with
+       the abort flag set, and ``STAT_PASSES``, ``STAT_ABORTS`` and
+       ``STAT_DEPTH`` must read 1, 1 and the information bits up to that
+       step. The noise seed moves on from the case's when no candidate
+       qualifies, up to eight seeds.
+   * - ``line_low_snr``
+     - ``line_low_snr``
+     - DCIs of A 40 and 60 on each level, one job per level at its 1% BLER
+       point of ``make bler`` (3, -1, -4.25, -6 and -10.25 dB, the lowest
+       Es/N0 at which the low-SNR words were measured) and one at its
+       threshold (the lowest Es/N0 of the defaults), with the words that
+       software writes there and the LLR scale of ``make bler``. The noise
+       seed of each job is the first from the case's, up to 32, whose DCIs
+       the model finds at list size 8 with every line word open. With the
+       table's words, no pass of these DCIs may end on the line in the model,
+       and every DCI must be found with its RNTI index and payload.
+   * - ``rerun_found``
+     - ``rerun_found``
+     - Four DCIs on each of levels 2, 4 and 8 at the 1% BLER point of the
+       level, with the low-SNR words. The noise seed of each job is the first
+       from the case's, up to 64, at which the adaptive model loses some DCI
+       at list size 2 (not found at its end or on a CRC abort), passes the
+       rerun test and finds it at list size 8. That record must be found,
+       with the rerun flag on the default build and without it on the build
+       without adaptive list.
+   * - ``line_reset_words``
+     - ``line_reset_words``
+     - ``LINE_DEFAULTS`` of the package must equal the defaults of the table.
+       The low-SNR words of the case's job (-3 dB, levels 1, 2 and 4) are
+       staged in the tail slot, then the block is reset. Three jobs follow on
+       the same candidates, queued back to back: the first writes no line
+       word and must decode with the defaults, the second writes the table's
+       words and the third none again, so the written flags of each new tail
+       slot start clear. Records and statistics must match the model given
+       the written flag of every word, and the defaults and the table's words
+       must give different records or statistics in the model.
 
 CCE fetch and cache tests
 -------------------------
@@ -439,7 +501,8 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - ``jobs2``, ``smoke``, ``levels``, ``rnti_equal``, ``ratematch``,
        ``equal_ke``
      - Nine jobs with other bases, RNTI counts, candidate counts and line
-       words (list-8 words on every third job, list-2 words on the next),
+       words (the low-SNR list-8 words of the table on every third job, its
+       list-2 words on the next),
        each staged and queued while earlier jobs run. ``STATUS`` is read
        before and after every doorbell, and a doorbell counts at the depth
        read before it only when the count read after it is one higher. A
@@ -619,8 +682,8 @@ that reach each one.
      - ``bus_error``, ``cached_bus_error``, bus tests
    * - ``c_rec_rerun``
      - a record with the rerun flag
-     - ``node_mix``, ``node_ties``, ``line_words``, ``bound48`` on the default
-       build, where the model expects reruns
+     - ``node_mix``, ``node_ties``, ``line_words``, ``rerun_found``,
+       ``bound48`` on the default build, where the model expects reruns
    * - ``c_rec_abort``
      - a record with the abort flag
      - random tests, ``ring_two48``, ``target36``

@@ -486,7 +486,7 @@ task test_doorbell_checks();
   doorbell(job, OKAY, "four RNTIs with RNTI23");
   drain_ring(g_total, "four RNTIs");
   job = config_job(2);
-  job.line[3] = 32'h1234_0040;
+  job.line[3] = TABLE_LINE2[3];
   job.line_given[3] = 1'b1;
   run_config_job(job, "one line word");
   check_quiet("doorbell checks");

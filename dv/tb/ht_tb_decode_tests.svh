@@ -319,7 +319,8 @@ task test_random(output string why);
 endtask
 
 // cycles from doorbell to done for the 36-candidate job
-task test_target36(output string why, input bit check_cycles = 1'b1);
+task test_target36(output string why, input bit check_cycles = 1'b1,
+                   input bit report_defaults = 1'b0);
   job_c list[$];
   load_vectors(list, why);
   if (why != "") return;
@@ -336,56 +337,26 @@ task test_target36(output string why, input bit check_cycles = 1'b1);
   measured_cycles = jobs[0].done_cycle - jobs[0].doorbell_cycle;
   $display("MEASURE target36_cycles %0d target 22000 %s", measured_cycles,
            (measured_cycles <= 22_000) ? "met" : "missed");
+
+  // the same job with every line word left to its default, reported beside the figure
+  if (report_defaults) begin
+    bit written;
+    written = 1'b0;
+    foreach (list[0].line_given[w]) written |= list[0].line_given[w];
+    if (written) begin
+      job_c plain[$];
+      job_c copy;
+      copy = new list[0];
+      foreach (copy.line_given[w]) copy.line_given[w] = 1'b0;
+      plain.push_back(copy);
+      run_jobs(plain, 64, {test_name, " with the default line words"});
+      if (jobs[0].done)
+        $display("MEASURE target36_defaults_cycles %0d, reported, not judged",
+                 jobs[0].done_cycle - jobs[0].doorbell_cycle);
+    end
+  end
   if (check_cycles && measured_cycles > 22_000)
     tb_error($sformatf("target36: %0d cycles, target 22000", measured_cycles));
-endtask
-
-// noise-only job of one payload size: mean depth at abort from the statistics registers under 40%
-// of the information bits, and no detection
-task test_abort_depth(output string why);
-  job_c list[$];
-  logic [31:0] depth;
-  logic [31:0] aborts;
-  int k;
-  bit met;
-  load_vectors(list, why);
-  if (why != "") return;
-  k = 0;
-  foreach (list[j]) begin
-    if (list[j].tx.size() != 0 || list[j].sigma == 0.0) begin
-      why = $sformatf("%s: job %0d is not noise only", vec_path, j);
-      return;
-    end
-    foreach (list[j].cand[i]) begin
-      if (k == 0) k = int'(list[j].cand[i].a) + CRC_W;
-      if (int'(list[j].cand[i].a) + CRC_W != k) begin
-        why = $sformatf("%s: candidates of more than one payload size", vec_path);
-        return;
-      end
-    end
-  end
-  if (list.size() != 1) begin
-    why = $sformatf("%s holds %0d jobs, one is needed", vec_path, list.size());
-    return;
-  end
-  memory_for_bound();
-  run_jobs(list, 64, test_name);
-  reg_read(REG_STAT_DEPTH, depth);
-  reg_read(REG_STAT_ABORTS, aborts);
-  met = aborts != 0 && 100 * longint'(depth) < 40 * longint'(aborts) * longint'(k) &&
-      found_seen == 0 && dup_seen == 0;
-  $display(
-      "MEASURE abort_depth depth %0d over %0d aborted passes of K %0d (%0.1f%%), target under 40%%, %0d detected, target 0: %s",
-      depth, aborts, k, (aborts != 0) ? 100.0 * real'(depth) / real'(aborts) / real'(k) : 0.0,
-      found_seen + dup_seen, met ? "met" : "missed");
-  if (found_seen != 0 || dup_seen != 0)
-    tb_error($sformatf("%0d found and %0d duplicate records on noise", found_seen, dup_seen));
-  if (aborts == 0) tb_error("abort_depth: no pass aborted");
-  else if (100 * longint'(depth) >= 40 * longint'(aborts) * longint'(k))
-    tb_error(
-        $sformatf(
-        "abort_depth: mean depth %0d of %0d information bits, target under 40%%", depth / aborts, k
-        ));
 endtask
 
 // mean fraction of flops clocked per cycle over the 36-candidate job, from the clock enables
@@ -437,25 +408,7 @@ task test_enable_fraction(output string why);
     why = $sformatf("%0.2f%% of flops enabled per cycle, target under 25%%", 100.0 * fraction);
 endtask
 
-// lines at list size 8 for levels 1 to 16, measured with the reference model on the noise and
-// DCI candidates of the smoke and levels vectors
-function logic [31:0] chosen_line(int g);
-  logic [31:0] lines[LEVELS];
-  lines = '{32'h0040_00A0, 32'h0040_00C0, 32'h0040_0120, 32'h0040_0180, 32'h0040_01C0};
-  return lines[g];
-endfunction
-
-// only the list-8 words are staged, the list-2 words keep their default
-function void set_chosen_lines(job_c list[$]);
-  foreach (list[k]) begin
-    for (int g = 0; g < LEVELS; g++) begin
-      list[k].line[LEVELS+g] = chosen_line(g);
-      list[k].line_given[LEVELS+g] = 1'b1;
-    end
-  end
-endfunction
-
-// noise jobs, then DCI jobs, under the chosen lines
+// noise jobs, then DCI jobs, with the line words that software writes for their SNR
 task test_noise_line(output string why);
   job_c noise[$];
   job_c sent[$];
@@ -484,8 +437,8 @@ task test_noise_line(output string why);
     why = $sformatf("%s: no DCI sent", sent_path);
     return;
   end
-  set_chosen_lines(noise);
-  set_chosen_lines(sent);
+  foreach (noise[k]) table_lines(noise[k]);
+  foreach (sent[k]) table_lines(sent[k]);
   memory_for_bound();
 
   // noise: every record not found and ended on the line
@@ -642,10 +595,9 @@ task run_decode_test(string name, output bit handled, output string why);
     "ring_two48": test_ring_two48(why);
     "ring_wait": test_ring_wait(why);
     "bus_error": test_bus_error(why);
-    "target36", "target36_lines": test_target36(why, !$test$plusargs("NO_CYCLE_TARGET"));
+    "target36":
+    test_target36(why, !$test$plusargs("NO_CYCLE_TARGET"), !$test$plusargs("NO_CYCLE_TARGET"));
     "enable_fraction": test_enable_fraction(why);
-    "abort_depth": test_abort_depth(why);
-    "abort_depth_lines": test_abort_depth(why);
     "node_mix": test_node_mix(why);
     "node_ties": test_node_ties(why);
     "line_words": test_line_words(why);

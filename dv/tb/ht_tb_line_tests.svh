@@ -64,15 +64,44 @@ task automatic run_alone(job_c job, string what, output job_stats_t seen);
   seen.depth = value;
 endtask
 
+// codes of the block whose tree walk decodes a leaf alone
+function automatic int single_leaf_codes();
+  int levels[LEVELS];
+  int count;
+  levels = '{1, 2, 4, 8, 16};
+  count = 0;
+  foreach (levels[g]) begin
+    for (int a = A_MIN; a <= A_MAX; a++) begin
+      walk_step_t steps[$];
+      cand_word_t c;
+      c = make_cand(0, levels[g], a);
+      if (!cand_is_valid(c)) continue;
+      env.tree_walk(c, steps);
+      foreach (steps[v]) begin
+        if (steps[v].width == 1) begin
+          count++;
+          break;
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
 // A noise pass ended on the line at the end of a rate-0 node and one at a single leaf, each
 // taken from the model and run as a job of one candidate, so that its statistics give the
-// depth at which the block ended it.
+// depth at which the block ended it. No code of the block decodes a leaf alone, because a leaf
+// pair never holds an information leaf ahead of a frozen one, so the second pass ends at the
+// smallest step instead, a repetition node of two leaves.
 task automatic test_line_end(output string why);
   job_c list[$];
   string kinds[2];
-  kinds = '{"rate-0 node", "single leaf"};
+  int singles;
   env.load_vectors(list, why);
   if (why != "") return;
+  singles = single_leaf_codes();
+  kinds = '{"rate-0 node", (singles > 0) ? "single leaf" : "repetition node of two leaves"};
+  $display("line_end: %0d codes decode a leaf alone", singles);
   foreach (list[k]) begin
     if (list[k].tx.size() != 0) begin
       why = $sformatf("%s: job %0d carries a DCI", env.vec_path, k);
@@ -97,7 +126,10 @@ task automatic test_line_end(output string why);
           fin = last_list(pe);
           if (pe.stats.passes != 1 || !pe.line_abort[fin] || pe.crc_abort[fin]) continue;
           if (want == 0 && !(pe.last[fin].kind == NODE_RATE0 && pe.last[fin].width > 1)) continue;
-          if (want == 1 && pe.last[fin].width != 1) continue;
+          if (want == 1 && singles > 0 && pe.last[fin].width != 1) continue;
+          if (want == 1 && singles == 0 &&
+              !(pe.last[fin].kind == NODE_REP && pe.last[fin].width == 2))
+            continue;
           keep.push_back(i);
           picked = sub_job(job, keep, $sformatf("%s, noise seed %0d, candidate %0d", kinds[want],
                                                 job.nseed, i));
@@ -286,11 +318,21 @@ task automatic test_line_reset_words(output string why);
     if (j != 1) foreach (jobs3[j].line_given[w]) jobs3[j].line_given[w] = 1'b0;
   end
 
+  // the package defaults are those of the table
+  for (int g = 0; g < LEVELS; g++) begin
+    if (32'(LINE_DEFAULTS[0][g]) != TABLE_DEFAULT2[g] || 32'(LINE_DEFAULTS[1][g]) != TABLE_DEFAULT8[g])
+      tb_error($sformatf("LINE_DEFAULTS of level index %0d are %08h and %08h, the table gives %08h and %08h",
+                         g, LINE_DEFAULTS[0][g], LINE_DEFAULTS[1][g], TABLE_DEFAULT2[g],
+                         TABLE_DEFAULT8[g]));
+  end
+
   // the table's words staged, then reset
   env.set_ring(RING_AT, 64);
-  for (int w = 0; w < LINES; w++)
-    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * (JW_LINE + w)), list[0].line[w], OKAY, 4'hF,
-                  "line word before the reset");
+  for (int w = 0; w < LINES; w++) begin
+    if (list[0].line_given[w])
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * (JW_LINE + w)), list[0].line[w], OKAY, 4'hF,
+                    "line word before the reset");
+  end
   env.apply_reset(8);
 
   env.memory_for_bound();
@@ -420,7 +462,7 @@ task automatic run_line_test(string name, output bit handled, output string why)
     "line_low_snr": test_line_low_snr(why);
     "rerun_found": test_rerun_found(why);
     "line_reset_words": test_line_reset_words(why);
-    "abort_depth", "abort_depth_lines", "abort_depth36": test_abort_depth_levels(why);
+    "abort_depth", "abort_depth36": test_abort_depth_levels(why);
     default: handled = 1'b0;
   endcase
   if (handled && why == "" && errors == 0 && !REF_MODEL) why = "no reference model";

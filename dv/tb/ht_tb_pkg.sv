@@ -10,23 +10,25 @@ package ht_tb_pkg;
   // cycles between a job's last write response and the interrupt bits it sets
   localparam int IRQ_MARGIN = 8;
 
-  // line words that software writes, against the Es/N0 of the coreset in 0.01 dB
-  localparam int LINE_ROWS = 1;
-  localparam int LINE_SNR_CDB[LINE_ROWS] = '{600};
-  localparam logic [31:0] LINE_TABLE[LINE_ROWS][LINES] = '{
-      '{
-          32'hFFFF_0000,
-          32'h0040_0000,
-          32'h00E0_0000,
-          32'h0180_0000,
-          32'h0200_0000,
-          32'hFFFF_0000,
-          32'h0040_0000,
-          32'h00E0_0000,
-          32'h0180_0000,
-          32'h0200_0000
-      }
+  // Table of metric line words, by level 1, 2, 4, 8 and 16: the defaults of the package and the
+  // low-SNR words that software writes for a level while the Es/N0 of the coreset is below the
+  // level's threshold (in 0.01 dB, per QPSK symbol)
+  localparam logic [31:0] TABLE_DEFAULT2[LEVELS] = '{
+      32'h026E0903, 32'h02DC0043, 32'h083E0F57, 32'h1DC50028, 32'h1FA80046
   };
+  localparam logic [31:0] TABLE_DEFAULT8[LEVELS] = '{
+      32'h01F40007, 32'h026E0042, 32'h1AC70021, 32'h1EBC0025, 32'h20CB0044
+  };
+  localparam int TABLE_BELOW_CDB[LEVELS] = '{500, 200, -200, -400, -800};
+  localparam logic [31:0] TABLE_LINE2[LEVELS] = '{
+      32'h00CA024B, 32'h031C035B, 32'h0C82275B, 32'h1DB3754C, 32'h23AF855A
+  };
+  localparam logic [31:0] TABLE_LINE8[LEVELS] = '{
+      32'h01DF0025, 32'h04A40045, 32'h19F90039, 32'h2631003B, 32'h41C6003B
+  };
+
+  // 1% BLER points of the levels in make bler, where the low-SNR words were measured lowest
+  localparam int BLER_POINT_CDB[LEVELS] = '{300, -100, -425, -600, -1025};
 
   // memory map of the tests
   localparam logic [AXI_ADDR_W-1:0] RING_AT = 40'h00_0008_0000;
@@ -390,23 +392,16 @@ package ht_tb_pkg;
     return -20.0 * $log10(job.sigma);
   endfunction
 
-  // row of the line table that software takes for a coreset: the highest SNR not above the
-  // coreset's, -1 below the lowest row
-  function automatic int line_row(real es_n0_db);
-    int row;
-    row = -1;
-    for (int r = 0; r < LINE_ROWS; r++) if (real'(LINE_SNR_CDB[r]) / 100.0 <= es_n0_db + 1.0e-6) row = r;
-    return row;
-  endfunction
-
-  // every line word of a job from the table row for its SNR
+  // the table's words for every level whose threshold lies above the coreset's Es/N0
   function automatic void table_lines(job_c job);
-    int row;
-    row = line_row(job_es_n0_db(job));
-    if (row < 0) row = 0;
-    for (int w = 0; w < LINES; w++) begin
-      job.line[w] = LINE_TABLE[row][w];
-      job.line_given[w] = 1'b1;
+    real es_n0_db;
+    es_n0_db = job_es_n0_db(job);
+    for (int g = 0; g < LEVELS; g++) begin
+      if (es_n0_db + 1.0e-6 >= real'(TABLE_BELOW_CDB[g]) / 100.0) continue;
+      job.line[g] = TABLE_LINE2[g];
+      job.line[LEVELS+g] = TABLE_LINE8[g];
+      job.line_given[g] = 1'b1;
+      job.line_given[LEVELS+g] = 1'b1;
     end
   endfunction
 
@@ -488,8 +483,8 @@ package ht_tb_pkg;
         job.line_given[w[1].atoi()] = 1'b1;
       end else if (w[0] == "lines" && job != null && w.size() == 2 && w[1] == "table") begin
         job.line_table = 1'b1;
+        table_lines(job);
       end else if (w[0] == "end" && job != null) begin
-        if (job.line_table) table_lines(job);
         jobs.push_back(job);
         job = null;
       end else begin

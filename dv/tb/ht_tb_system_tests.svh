@@ -141,11 +141,11 @@ task automatic test_queue_depths(output string why);
   foreach (list[k]) begin
     for (int g = 0; g < LEVELS; g++) begin
       if (k % 3 == 1) begin
-        list[k].line[LEVELS+g] = env.chosen_line(g);
+        list[k].line[LEVELS+g] = TABLE_LINE8[g];
         list[k].line_given[LEVELS+g] = 1'b1;
       end
       if (k % 3 == 2) begin
-        list[k].line[g] = env.chosen_line(g);
+        list[k].line[g] = TABLE_LINE2[g];
         list[k].line_given[g] = 1'b1;
       end
     end

@@ -163,6 +163,8 @@ def parse(text):
                 args_count(words, 1, 1)
                 if words[1] != "table":
                     raise CaseError("lines takes the word table")
+                if job.noise is None:
+                    raise CaseError("lines table needs the noise line of its job first")
                 job.lines.append("lines table")
             elif key == "noise":
                 args_count(words, 3, 3)
