@@ -348,8 +348,8 @@ the memory keeps to the conditions of the job bound.
    * - ``node_mix``
      - ``node_mix``
      - One window of noisy DCIs, other payload sizes on their CCEs and noise,
-       at 6 dB with the line words that software writes there (none, so the
-       defaults). The model must decode every node
+       at -5 dB with the line words that software writes there (the low-SNR
+       words of levels 1 to 8). The model must decode every node
        class and end passes on the CRC and on the line at each list size the
        build decodes, and none at list size 2 without the adaptive list. With
        the adaptive list, the model records must hold a rerun followed by
@@ -374,8 +374,9 @@ the memory keeps to the conditions of the job bound.
        without the adaptive list.
    * - ``line_end``
      - ``line_end``
-     - Noise only at 6 dB with the default line words, every level at A 39
-       and 57. From the model, the first candidate whose only pass the line
+     - Noise only at 6 dB with the default line words: every level at A 39
+       and 57, and codes that hold two-leaf repetition nodes (level 1 at A 32
+       to 36 and 47 to 49, levels 4, 8 and 16 at A 58 to 63). From the model, the first candidate whose only pass the line
        ends at the end of a rate-0 node, and the first whose only pass it ends
        at a repetition node of two leaves. The model's node events of a pass
        are matched against the tree walk of the code (nodes taken whole by
@@ -413,13 +414,17 @@ the memory keeps to the conditions of the job bound.
      - ``line_reset_words``
      - ``LINE_DEFAULTS`` of the package must equal the defaults of the table.
        The low-SNR words of the case's job (-3 dB, levels 1, 2 and 4) are
-       staged in the tail slot, then the block is reset. Three jobs follow on
+       staged in the tail slot, then the block is reset. Four jobs follow on
        the same candidates, queued back to back: the first writes no line
        word and must decode with the defaults, the second writes the table's
        words and the third none again, so the written flags of each new tail
-       slot start clear. Records and statistics must match the model given
-       the written flag of every word, and the defaults and the table's words
-       must give different records or statistics in the model.
+       slot start clear. The fourth writes only parts of three line words:
+       the slope byte of the list-2 level-1 word and the offset half of the
+       list-8 level-2 word from the table, and the list-2 level-4 word with
+       every strobe clear, so each keeps the rest of its default. Records and
+       statistics must match the model given the written flag and the merged
+       value of every word. The defaults must give other records or
+       statistics in the model than the table's words and than the parts.
 
 CCE fetch and cache tests
 -------------------------

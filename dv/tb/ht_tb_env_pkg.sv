@@ -704,9 +704,16 @@ package ht_tb_env_pkg;
         order[i] = order[j];
         order[j] = t;
       end
-      foreach (order[i])
-        reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]), job.word(order[i]), OKAY, 4'hF,
-                  $sformatf("staging word %0d", order[i]));
+      foreach (order[i]) begin
+        int l;
+        l = order[i] - JW_LINE;
+        if (l >= 0 && l < LINES && job.line_strb[l] != 4'hF)
+          reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]), job.line_bus[l], OKAY,
+                    job.line_strb[l], $sformatf("staging line word %0d", order[i]));
+        else
+          reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]), job.word(order[i]), OKAY, 4'hF,
+                    $sformatf("staging word %0d", order[i]));
+      end
     endtask
 
     // doorbell, an accepted job joins the list of the ring's jobs

@@ -297,10 +297,13 @@ task automatic test_rerun_found(output string why);
 endtask
 
 // Line words staged before a reset are gone after it: the first job writes no line word and
-// takes the defaults, the next writes the table's words, the one after none again.
+// takes the defaults, the next writes the table's words, the one after none again. The last job
+// writes parts of three words it never wrote before: the slope byte of one, the offset half of
+// another and no byte of a third, so each keeps the rest of its default.
 task automatic test_line_reset_words(output string why);
   job_c list[$];
-  job_c jobs3[$];
+  job_c runs[$];
+  job_c partial;
   bit differ;
   env.load_vectors(list, why);
   if (why != "") return;
@@ -311,12 +314,18 @@ task automatic test_line_reset_words(output string why);
   for (int j = 0; j < 3; j++) begin
     job_c copy;
     copy = new list[0];
-    jobs3.push_back(copy);
+    runs.push_back(copy);
   end
-  foreach (jobs3[j]) begin
-    jobs3[j].name = $sformatf("%s, %s", list[0].name, (j == 1) ? "table words" : "no line word");
-    if (j != 1) foreach (jobs3[j].line_given[w]) jobs3[j].line_given[w] = 1'b0;
+  foreach (runs[j]) begin
+    runs[j].name = $sformatf("%s, %s", list[0].name, (j == 1) ? "table words" : "no line word");
+    if (j != 1) foreach (runs[j].line_given[w]) runs[j].line_given[w] = 1'b0;
   end
+  partial = new runs[0];
+  partial.name = $sformatf("%s, parts of line words", list[0].name);
+  partial_line(partial, 0, TABLE_LINE2[0], 4'b0001);
+  partial_line(partial, LEVELS + 1, TABLE_LINE8[1], 4'b1100);
+  partial_line(partial, 2, TABLE_LINE2[2], 4'b0000);
+  runs.push_back(partial);
 
   // the package defaults are those of the table
   for (int g = 0; g < LEVELS; g++) begin
@@ -336,14 +345,17 @@ task automatic test_line_reset_words(output string why);
   env.apply_reset(8);
 
   env.memory_for_bound();
-  env.run_jobs(jobs3, 64, test_name);
-  differ = jobs3[0].exp_stats != jobs3[1].exp_stats;
-  foreach (jobs3[0].exp_rec[i]) if (jobs3[0].exp_rec[i] != jobs3[1].exp_rec[i]) differ = 1'b1;
+  env.run_jobs(runs, 64, test_name);
+  differ = runs[0].exp_stats != runs[1].exp_stats;
+  foreach (runs[0].exp_rec[i]) if (runs[0].exp_rec[i] != runs[1].exp_rec[i]) differ = 1'b1;
   if (!differ) tb_error("line_reset_words: the table's words change no record or statistic");
+  differ = runs[0].exp_stats != runs[3].exp_stats;
+  foreach (runs[0].exp_rec[i]) if (runs[0].exp_rec[i] != runs[3].exp_rec[i]) differ = 1'b1;
+  if (!differ) tb_error("line_reset_words: the parts of line words change no record or statistic");
   $display("line_reset_words: statistics with the defaults %0d %0d %0d %0d, with the table %0d %0d %0d %0d",
-           jobs3[0].exp_stats.passes, jobs3[0].exp_stats.reruns, jobs3[0].exp_stats.aborts,
-           jobs3[0].exp_stats.depth, jobs3[1].exp_stats.passes, jobs3[1].exp_stats.reruns,
-           jobs3[1].exp_stats.aborts, jobs3[1].exp_stats.depth);
+           runs[0].exp_stats.passes, runs[0].exp_stats.reruns, runs[0].exp_stats.aborts,
+           runs[0].exp_stats.depth, runs[1].exp_stats.passes, runs[1].exp_stats.reruns,
+           runs[1].exp_stats.aborts, runs[1].exp_stats.depth);
 endtask
 
 // Mean depth at abort of the noise candidates of a job at the ports. The candidates run as one

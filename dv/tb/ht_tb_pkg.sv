@@ -242,6 +242,8 @@ package ht_tb_pkg;
     tx_c tx[$];
     logic [31:0] line[LINES];
     bit line_given[LINES];
+    logic [31:0] line_bus[LINES];
+    logic [3:0] line_strb[LINES];
     bit line_table;
 
     // coreset, LLR j of CCE c at 108 c + j
@@ -273,6 +275,8 @@ package ht_tb_pkg;
       foreach (line[i]) begin
         line[i] = LINE_DEFAULT;
         line_given[i] = 1'b0;
+        line_bus[i] = LINE_DEFAULT;
+        line_strb[i] = 4'hF;
       end
       line_table = 1'b0;
       foreach (cce_error[i]) cce_error[i] = 1'b0;
@@ -390,6 +394,18 @@ package ht_tb_pkg;
   function automatic real job_es_n0_db(job_c job);
     if (!job.has_noise || job.sigma == 0.0) return 99.0;
     return -20.0 * $log10(job.sigma);
+  endfunction
+
+  // A first write to a line word starts from its default, so bytes with a clear strobe keep it.
+  // The job then holds the word as the model sees it and the data and strobes of the write.
+  function automatic void partial_line(job_c job, int w, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    value = 32'(LINE_DEFAULTS[w/LEVELS][w%LEVELS]);
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    job.line[w] = value;
+    job.line_given[w] = 1'b1;
+    job.line_bus[w] = data;
+    job.line_strb[w] = strb;
   endfunction
 
   // the table's words for every level whose threshold lies above the coreset's Es/N0
