@@ -100,7 +100,9 @@ task automatic test_line_end(output string why);
   env.load_vectors(list, why);
   if (why != "") return;
   singles = single_leaf_codes();
-  kinds = '{"rate-0 node", (singles > 0) ? "single leaf" : "repetition node of two leaves"};
+  kinds[0] = "rate-0 node";
+  kinds[1] = "repetition node of two leaves";
+  if (singles > 0) kinds[1] = "single leaf";
   $display("line_end: %0d codes decode a leaf alone", singles);
   foreach (list[k]) begin
     if (list[k].tx.size() != 0) begin
@@ -262,12 +264,16 @@ task automatic test_rerun_found(output string why);
         pe = env.pass_end(job, i, 1'b1);
         if (pe.decoded[0] && !pe.found[0] && pe.decoded[1] && pe.found[1] && pe.rec.reran &&
             pe.rec.status == ST_FOUND && pe.rec.payload == job.tx[t].payload) begin
+          string ending;
+          ending = "not found";
+          if (pe.crc_abort[0]) ending = "crc abort";
+          if (pe.line_abort[0]) ending = "line abort";
           pick = i;
           list[k] = job;
           $display(
               "rerun_found: job %0d (Es/N0 %0.2f dB, noise seed %0d) candidate %0d level %0d A %0d: list size 2 %s at the %s, list size 8 found",
               k, job_es_n0_db(job), job.nseed, i, job.cand[i].level, job.cand[i].a,
-              pe.crc_abort[0] ? "crc abort" : (pe.line_abort[0] ? "line abort" : "not found"),
+              ending,
               step_str(pe.last[0]));
         end
       end
@@ -291,8 +297,8 @@ task automatic test_rerun_found(output string why);
     end
     r = env.act_rec[g];
     if (r.status != ST_FOUND || r.reran != env.adaptive_en)
-      tb_error($sformatf("rerun_found: job %0d candidate %0d record %s, found%s expected", k,
-                         chosen[k], rec_str(r), env.adaptive_en ? " with the rerun flag" : ""));
+      tb_error($sformatf("rerun_found: job %0d candidate %0d record %s, found with rerun flag %0b expected",
+                         k, chosen[k], rec_str(r), env.adaptive_en));
   end
 endtask
 
@@ -317,7 +323,8 @@ task automatic test_line_reset_words(output string why);
     runs.push_back(copy);
   end
   foreach (runs[j]) begin
-    runs[j].name = $sformatf("%s, %s", list[0].name, (j == 1) ? "table words" : "no line word");
+    runs[j].name = {list[0].name, ", no line word"};
+    if (j == 1) runs[j].name = {list[0].name, ", table words"};
     if (j != 1) foreach (runs[j].line_given[w]) runs[j].line_given[w] = 1'b0;
   end
   partial = new runs[0];
