@@ -10,6 +10,26 @@ package ht_tb_pkg;
   // cycles between a job's last write response and the interrupt bits it sets
   localparam int IRQ_MARGIN = 8;
 
+  // Table of metric line words, by level 1, 2, 4, 8 and 16: the defaults of the package and the
+  // low-SNR words that software writes for a level while the Es/N0 of the coreset is below the
+  // level's threshold (in 0.01 dB, per QPSK symbol)
+  localparam logic [31:0] TABLE_DEFAULT2[LEVELS] = '{
+      32'h026E0903, 32'h02DC0043, 32'h083E0F57, 32'h1DC50028, 32'h1FA80046
+  };
+  localparam logic [31:0] TABLE_DEFAULT8[LEVELS] = '{
+      32'h01F40007, 32'h026E0042, 32'h1AC70021, 32'h1EBC0025, 32'h20CB0044
+  };
+  localparam int TABLE_BELOW_CDB[LEVELS] = '{500, 200, -200, -400, -800};
+  localparam logic [31:0] TABLE_LINE2[LEVELS] = '{
+      32'h00CA024B, 32'h031C035B, 32'h0C82275B, 32'h1DB3754C, 32'h23AF855A
+  };
+  localparam logic [31:0] TABLE_LINE8[LEVELS] = '{
+      32'h01DF0025, 32'h04A40045, 32'h19F90039, 32'h2631003B, 32'h41C6003B
+  };
+
+  // 1% BLER points of the levels in make bler, where the low-SNR words were measured lowest
+  localparam int BLER_POINT_CDB[LEVELS] = '{300, -100, -425, -600, -1025};
+
   // memory map of the tests
   localparam logic [AXI_ADDR_W-1:0] RING_AT = 40'h00_0008_0000;
   localparam logic [AXI_ADDR_W-1:0] LLR_AT = 40'h00_0010_0000;
@@ -222,6 +242,9 @@ package ht_tb_pkg;
     tx_c tx[$];
     logic [31:0] line[LINES];
     bit line_given[LINES];
+    logic [31:0] line_bus[LINES];
+    logic [3:0] line_strb[LINES];
+    bit line_table;
 
     // coreset, LLR j of CCE c at 108 c + j
     logic [LLR_IN_W-1:0] llr[$];
@@ -252,7 +275,10 @@ package ht_tb_pkg;
       foreach (line[i]) begin
         line[i] = LINE_DEFAULT;
         line_given[i] = 1'b0;
+        line_bus[i] = LINE_DEFAULT;
+        line_strb[i] = 4'hF;
       end
+      line_table = 1'b0;
       foreach (cce_error[i]) cce_error[i] = 1'b0;
       exp_known = 1'b0;
       exp_stats = '0;
@@ -284,6 +310,41 @@ package ht_tb_pkg;
       endcase
     endfunction
   endclass
+
+  // one step of the tree walk of a pass: a node decoded whole, or a single leaf of width 1
+  typedef struct {
+    int leaf;
+    int width;
+    node_class_e kind;
+    int info_before;
+    int info;
+  } walk_step_t;
+
+  // how the passes of one candidate ended, by list size (0 for 2, 1 for 8)
+  typedef struct {
+    bit decoded[2];
+    bit found[2];
+    bit crc_abort[2];
+    bit line_abort[2];
+    int steps[2];
+    walk_step_t last[2];
+    record_t rec;
+    job_stats_t stats;
+  } pass_end_t;
+
+  function automatic string step_str(walk_step_t step);
+    string kind;
+    if (step.width == 1) kind = (step.kind == NODE_RATE0) ? "frozen leaf" : "information leaf";
+    else
+      case (step.kind)
+        NODE_RATE0: kind = "rate-0 node";
+        NODE_RATE1: kind = "rate-1 node";
+        NODE_REP: kind = "repetition node";
+        default: kind = "SPC node";
+      endcase
+    return $sformatf("%s of %0d at leaves %0d to %0d, %0d information bits before it", kind,
+                     step.width, step.leaf, step.leaf + step.width - 1, step.info_before);
+  endfunction
 
   // candidate check of the record table
   function automatic bit cand_is_valid(cand_word_t c);
@@ -327,6 +388,37 @@ package ht_tb_pkg;
         r.metric,
         r.payload
     );
+  endfunction
+
+  // Es/N0 of a job's coreset in dB, from the noise of the channel plant per real dimension
+  function automatic real job_es_n0_db(job_c job);
+    if (!job.has_noise || job.sigma == 0.0) return 99.0;
+    return -20.0 * $log10(job.sigma);
+  endfunction
+
+  // A first write to a line word starts from its default, so bytes with a clear strobe keep it.
+  // The job then holds the word as the model sees it and the data and strobes of the write.
+  function automatic void partial_line(job_c job, int w, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    value = 32'(LINE_DEFAULTS[w/LEVELS][w%LEVELS]);
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    job.line[w] = value;
+    job.line_given[w] = 1'b1;
+    job.line_bus[w] = data;
+    job.line_strb[w] = strb;
+  endfunction
+
+  // the table's words for every level whose threshold lies above the coreset's Es/N0
+  function automatic void table_lines(job_c job);
+    real es_n0_db;
+    es_n0_db = job_es_n0_db(job);
+    for (int g = 0; g < LEVELS; g++) begin
+      if (es_n0_db + 1.0e-6 >= real'(TABLE_BELOW_CDB[g]) / 100.0) continue;
+      job.line[g] = TABLE_LINE2[g];
+      job.line[LEVELS+g] = TABLE_LINE8[g];
+      job.line_given[g] = 1'b1;
+      job.line_given[LEVELS+g] = 1'b1;
+    end
   endfunction
 
   // vector file reader
@@ -405,6 +497,9 @@ package ht_tb_pkg;
         void'(parse_hex(w[2], value));
         job.line[w[1].atoi()] = value[31:0];
         job.line_given[w[1].atoi()] = 1'b1;
+      end else if (w[0] == "lines" && job != null && w.size() == 2 && w[1] == "table") begin
+        job.line_table = 1'b1;
+        table_lines(job);
       end else if (w[0] == "end" && job != null) begin
         jobs.push_back(job);
         job = null;

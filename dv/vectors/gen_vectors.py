@@ -159,6 +159,13 @@ def parse(text):
                     raise CaseError("line offset and slope are 16-bit values")
                 word = 5 * (size == 8) + hc.LEVELS.index(level)
                 job.lines.append(f"line {word} {offset << 16 | slope:08x}")
+            elif key == "lines":
+                args_count(words, 1, 1)
+                if words[1] != "table":
+                    raise CaseError("lines takes the word table")
+                if job.noise is None:
+                    raise CaseError("lines table needs the noise line of its job first")
+                job.lines.append("lines table")
             elif key == "noise":
                 args_count(words, 3, 3)
                 if job.noise is not None:
