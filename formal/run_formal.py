@@ -42,6 +42,9 @@ PROOFS = [
     ("order.reach", "order.sby", "reach", "small"),
     ("retire", "retire.sby", "prove", "small"),
     ("retire.reach", "retire.sby", "reach", "small"),
+    ("candidate.adaptive", "candidate.sby", "adaptive", "small"),
+    ("candidate.base", "candidate.sby", "base", "small"),
+    ("candidate.reach", "candidate.sby", "reach", "small"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every
