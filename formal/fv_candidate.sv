@@ -196,7 +196,6 @@ module fv_candidate
   end
 
   // cycles of the candidate in decoding that no pass covers and no retirement holds up
-  // offered to a retirement that is open and not taken by a config or bus-error record
   logic open_r;
   logic [5:0] handoff_r;
   logic pass_time;
