@@ -431,3 +431,57 @@ inside rate-1 and SPC nodes.
      - puncturing
      - 382
      - 232
+
+Pass bound
+----------
+
+A pass ends within a bound set by ``N``, ``K`` and the list size. After each
+tree step the sequencer issues the next step, or the result follows when the
+walk has ended, within the cycles below. They are proved by ``decode.step`` of
+``make formal`` and checked on every pass of the simulations (``a_step_bound``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - After
+     - Cycles to the next step
+   * - pass handshake
+     - 4
+   * - a chunk of a step that is not its last
+     - 1
+   * - the last chunk of a step above the leaves
+     - 2
+   * - frozen leaf
+     - 1
+   * - information leaf
+     - 7
+   * - rate-0 node
+     - 5
+   * - repetition node
+     - 9
+   * - rate-1 or SPC node with ``F`` forks
+     - 13 + 6 ``F``, and one more for SPC
+   * - the last leaf or node
+     - 8 more for a frozen leaf, 6 more for a rate-0 node and 4 more for the
+       others, to the last cycle before the result
+   * - CRC abort or line crossing
+     - 4 to the last cycle before the result
+
+A rate-1 node forks ``min(L - 1, 2^s)`` times and an SPC node
+``min(L, 2^s) - 1`` times. Summed over the tree, a node decoded whole costs
+no more than the steps it replaces when every frozen leaf is counted as 3
+cycles and every information leaf as 13 at list size 8 or 10 at list size 2.
+A rate-1 node of two leaves at list size 8 sets the figure, with 13 + 12
+cycles. The result of a pass is therefore valid at most
+
+``T(N, K, L) = 17 + W(n) + 3 (N - K) + b_L K``
+
+cycles after the pass handshake, with ``b_8`` = 13, ``b_2`` = 10 and
+``W(n)`` the sum over the stages ``k`` from 2 to ``n`` of
+``2^(n-k+1) (c_k + 1)``, where ``c_k`` is the number of cycles of one step at
+stage ``k``. ``W`` is 252, 510 and 1,030 for ``N`` = 128, 256 and 512. The 17
+cycles are the 4 before the first step, the 8 of a last frozen leaf and the 5
+that a stop in the last step can leave before the result. At ``N`` = 512 and
+``K`` = 120 the bound is 3,783 cycles at list size 8 and 3,423 at list size 2,
+against the 1,037 and 665 that the fullest pass of the table above takes.
+``a_pass_bound`` checks the bound on every simulated pass.

@@ -1,35 +1,20 @@
 [tasks]
-bmc
-pdr
-ind
-ind10
+step
 reach
 
 [options]
-bmc: mode bmc
-bmc: depth 24
-pdr: mode prove
-ind: mode prove
-ind: depth 4
-ind10: mode prove
-ind10: depth 10
+step: mode prove
+step: depth 4
 reach: mode cover
-reach: depth 80
-timeout 900
+reach: depth 40
+timeout 240
 
 [engines]
-bmc: smtbmc yices
-reach: smtbmc yices
-ind: smtbmc yices
-ind10: smtbmc yices
-pdr: abc pdr
+smtbmc yices
 
 [script]
-bmc: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-pdr: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-ind: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-ind10: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-reach: read_slang -D FV_REACH=40 --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+step: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 prep -top fv_decode
 cutpoint -blackbox -noscopeinfo
 cutpoint -noscopeinfo w:u_core.u_line.cut_*
@@ -38,7 +23,6 @@ cutpoint -noscopeinfo w:u_crc.syndrome_r w:u_crc.mask_r w:u_crc.decode_on_r w:u_
 cutpoint -noscopeinfo w:u_core.u_node.mag_r w:u_core.u_node.hard_r w:u_core.u_node.first_r w:u_core.u_node.beta_r w:u_core.u_node.pos_r w:u_core.u_node.qmag_r w:u_core.u_node.flip_r w:u_core.u_node.pen0_r w:u_core.u_node.pen1_r w:u_core.u_node.info_r
 cutpoint -noscopeinfo w:u_core.u_seq.role_cur_r w:u_core.u_seq.role_nxt_r w:u_core.u_seq.node_roles_r w:u_core.u_path.ptr_r w:u_core.pen0_r w:u_core.pen1_r w:u_core.bits_r
 opt_clean
-stat
 
 [files]
 ht_pkg.sv $HT_FORMAL_PKG

@@ -714,9 +714,14 @@ module fv_decode
   end
 
 `ifdef FV_REACH
+  // a pass that reaches the end of its tree, an information leaf that takes all its cycles, and
+  // a rate-1 or spc node at list size 8 that forks twice or more
   always_comb begin
     if (i_rst_n) begin
-      cover (busy_r && result_valid && list8_r && cycles_r >= 12'd`FV_REACH);
+      cover (busy_r && result_valid && !result.crc_abort && !result.line_abort);
+      cover (!u_core.node_busy_r && u_core.fork_wait_r && allow_r == 8'(INFO_LEAF)
+          && since_r == allow_r - 1'b1);
+      cover (u_core.inner_r && u_core.cfg_r.list8 && node_forks >= 4'd2 && u_core.u_node.done_r);
     end
   end
 `endif

@@ -22,6 +22,12 @@ PACKAGES = {
         ("parameter int A_MAX = 96;", "parameter int A_MAX = 24;"),
         ("localparam int RING_IDX_W = 16;", "localparam int RING_IDX_W = 8;"),
     ],
+    "decode": [
+        ("parameter int NMAX = 512;", "parameter int NMAX = 32;"),
+        ("parameter int PE = 64;", "parameter int PE = 8;"),
+        ("parameter int CAND_MAX = 48;", "parameter int CAND_MAX = 8;"),
+        ("parameter int A_MAX = 96;", "parameter int A_MAX = 24;"),
+    ],
 }
 
 # name, sby file, task, package
@@ -45,6 +51,8 @@ PROOFS = [
     ("candidate.adaptive", "candidate.sby", "adaptive", "small"),
     ("candidate.base", "candidate.sby", "base", "small"),
     ("candidate.reach", "candidate.sby", "reach", "small"),
+    ("decode.step", "decode.sby", "step", "decode"),
+    ("decode.reach", "decode.sby", "reach", "decode"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every

@@ -635,6 +635,123 @@ module ht_sclcore
       node_done |-> inner_r && node_bits_count == node_count);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_bits_valid |-> !o_upd_valid && !fork_wait_r);
+
+  // pass bound: cycles after each tree step until the next step or the result
+  localparam int BOUND_FIRST = 4;
+  localparam int BOUND_WRITE = 2;
+  localparam int BOUND_INFO = 7;
+  localparam int BOUND_RATE0 = 5;
+  localparam int BOUND_REP = 9;
+  localparam int BOUND_RANKED = 13;
+  localparam int BOUND_FORK = 6;
+  localparam int BOUND_FROZEN_END = 8;
+  localparam int BOUND_RATE0_END = 6;
+  localparam int BOUND_ANSWER_END = 4;
+  localparam int BOUND_STOP = 4;
+
+  // frozen and information leaves each stand for a share of every node that replaces them
+  localparam int BOUND_FROZEN_LEAF = 3;
+  localparam int BOUND_INFO_L2 = 10;
+  localparam int BOUND_INFO_L8 = 13;
+  localparam int BOUND_END = 13;
+
+  typedef logic [STEP_CHUNK_W-1:0] bound_chunk_t[2**STAGE_W];
+
+  function automatic bound_chunk_t bound_last_chunks();
+    bound_chunk_t table_out;
+    for (int k = 0; k < 2 ** STAGE_W; k++) begin
+      table_out[k] = (k >= 1 && k <= NMAX_LOG) ? STEP_CHUNK_W'(step_chunks(k) - 1) : '0;
+    end
+    return table_out;
+  endfunction
+
+  // cycles of the steps above the leaves when every node is walked
+  function automatic int bound_walk(int n);
+    int cycles = 0;
+    for (int k = 2; k <= n; k++) cycles += (2 ** (n - k + 1)) * (step_chunks(k) + 1);
+    return cycles;
+  endfunction
+
+  localparam bound_chunk_t BOUND_LAST_CHUNK = bound_last_chunks();
+
+  logic bound_spc;
+  logic bound_final;
+  logic [3:0] bound_forks;
+  logic [7:0] bound_node;
+  logic [7:0] bound_step;
+  logic bound_busy_r;
+  logic [7:0] bound_since_r;
+  logic [7:0] bound_allow_r;
+  int unsigned bound_cycles_r;
+  int unsigned bound_pass;
+
+  assign bound_spc   = node_class == NODE_SPC;
+  assign bound_final = node_final;
+
+  always_comb begin
+    logic [4:0] size;
+    logic [4:0] limit;
+    size  = 5'd1 << node_log;
+    limit = cfg_r.list8 ? 5'(LIST) : 5'd2;
+    if (!bound_spc) limit = limit - 5'd1;
+    bound_forks = 4'((size < limit) ? size : limit) - (bound_spc ? 4'd1 : 4'd0);
+    unique case (node_class)
+      NODE_RATE0: bound_node = 8'(BOUND_RATE0) + (bound_final ? 8'(BOUND_RATE0_END) : 8'd0);
+      NODE_REP:   bound_node = 8'(BOUND_REP) + (bound_final ? 8'(BOUND_ANSWER_END) : 8'd0);
+      default: begin
+        bound_node = 8'(BOUND_RANKED) + 8'(BOUND_FORK) * 8'(bound_forks)
+            + (bound_spc ? 8'd1 : 8'd0) + (bound_final ? 8'(BOUND_ANSWER_END) : 8'd0);
+      end
+    endcase
+    if (step.chunk != BOUND_LAST_CHUNK[step.stage]) bound_step = 8'd1;
+    else if (step.node) bound_step = bound_node;
+    else if (step.stage == STAGE_W'(1) && step.frozen)
+      bound_step = 8'd1 + (step.last ? 8'(BOUND_FROZEN_END) : 8'd0);
+    else if (step.stage == STAGE_W'(1))
+      bound_step = 8'(BOUND_INFO) + (step.last ? 8'(BOUND_ANSWER_END) : 8'd0);
+    else bound_step = 8'(BOUND_WRITE);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_busy_r   <= 1'b0;
+      bound_since_r  <= '0;
+      bound_allow_r  <= '0;
+      bound_cycles_r <= 0;
+    end else begin
+      if (pass_go) bound_busy_r <= 1'b1;
+      else if (o_result_valid) bound_busy_r <= 1'b0;
+
+      if (pass_go) bound_cycles_r <= 1;
+      else if (bound_busy_r && !o_result_valid) bound_cycles_r <= bound_cycles_r + 1;
+
+      if (pass_go) begin
+        bound_since_r <= '0;
+        bound_allow_r <= 8'(BOUND_FIRST);
+      end else if (step_go) begin
+        bound_since_r <= '0;
+        bound_allow_r <= bound_step;
+      end else if (abort_go || line_go) begin
+        bound_since_r <= '0;
+        bound_allow_r <= 8'(BOUND_STOP);
+      end else if (bound_busy_r && bound_since_r != '1) begin
+        bound_since_r <= bound_since_r + 1'b1;
+      end
+    end
+  end
+
+  // cycles from the pass handshake to the result, by N, K and the list size
+  assign bound_pass = BOUND_FIRST + BOUND_END + bound_walk(
+      int'(n_log)
+  ) + BOUND_FROZEN_LEAF * ((1 << n_log) - int'(cfg_r.code.k)) +
+      (cfg_r.list8 ? BOUND_INFO_L8 : BOUND_INFO_L2) * int'(cfg_r.code.k);
+
+  a_step_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bound_busy_r && !o_result_valid |-> bound_since_r < bound_allow_r);
+  a_pass_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bound_busy_r && o_result_valid |-> bound_cycles_r <= bound_pass);
 `endif
 
 endmodule

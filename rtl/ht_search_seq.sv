@@ -537,4 +537,32 @@ module ht_search_seq
       lane_en_r != '0 |-> lane_en_r == (pass_cfg_r.list8 ? LANES_L8 : LANES_L2));
 `endif
 
+`ifndef SYNTHESIS
+  // candidate bound: cycles of a candidate between the launch of its first pass and the take of
+  // its last result that neither a pass nor a retirement that holds the result accounts for
+  localparam int HANDOFF_MAX = ADAPTIVE_EN ? 4 : 2;
+
+  logic handoff_open_r;
+  logic [5:0] handoff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handoff_open_r <= 1'b0;
+      handoff_r <= '0;
+    end else if (first_launch) begin
+      handoff_open_r <= 1'b1;
+      handoff_r <= 6'd1;
+    end else if (final_take) begin
+      handoff_open_r <= 1'b0;
+    end else if (handoff_open_r && !(pass_busy_r && !i_result_valid)
+        && !(i_result_valid && !o_result_ready) && handoff_r != '1) begin
+      handoff_r <= handoff_r + 1'b1;
+    end
+  end
+
+  a_handoff_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handoff_open_r |-> handoff_r <= 6'(HANDOFF_MAX));
+`endif
+
 endmodule
