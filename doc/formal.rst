@@ -1,8 +1,8 @@
 Houting-SCL formal checks
 =========================
 
-``make formal`` runs SymbiYosys on the bus ports, on the record path and on the
-progress of the bus masters, and checks the netlists of the bus masters and the
+``make formal`` runs SymbiYosys on the bus ports, on the record path, on the
+progress of the bus masters and of decoding, and checks the netlists of the bus masters and the
 register slave for combinational paths. Each proof has its own harness in
 ``formal/``, which drives the inputs of the units under proof, states the
 environment as assumptions and checks the properties as immediate assertions
@@ -22,8 +22,8 @@ in ``build/formal``.
 Sizes
 -----
 
-The proofs read ``ht_pkg`` either at full size or with the following reduced
-values, substituted by the runner into a copy of the package.
+The proofs read ``ht_pkg`` either at full size or with one of the following
+sets of reduced values, substituted by the runner into a copy of the package.
 
 .. list-table::
    :header-rows: 1
@@ -31,21 +31,38 @@ values, substituted by the runner into a copy of the package.
    * - Parameter
      - Full
      - Small
+     - Decode
+   * - ``NMAX``
+     - 512
+     - 512
+     - 32
+   * - ``PE``
+     - 64
+     - 64
+     - 8
    * - ``CAND_MAX``
      - 48
+     - 8
      - 8
    * - ``A_MAX``
      - 96
      - 24
+     - 24
    * - ``RING_IDX_W``
      - 16
      - 8
+     - 16
 
 With the small package a job holds at most 8 candidates, a payload is 24 bits
 wide and the ring holds at most 128 records. Eight is the smallest candidate
 count that ``ht_search_lowest`` accepts. The ring base and size are taken from
 free inputs in reset and then held, so the ring clear after a change of ring
 registers is not covered by the write-master proofs.
+
+With the decode package every code has ``N`` = 32 and a step at the root takes
+two chunks. ``LIST`` stays 8. ``PE`` is 8 rather than smaller so that a rate-1
+or SPC node of 16 leaves is read in one chunk, as at full size, where only
+rate-0 and repetition nodes of 128 leaves or more take several chunks.
 
 Checks
 ------
@@ -161,10 +178,42 @@ Checks
      - bmc
      - 10
      - pass
+   * - ``candidate.adaptive``
+     - ``ht_search_seq``, adaptive list
+     - small
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``candidate.base``
+     - ``ht_search_seq``, list 8 alone
+     - small
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``candidate.reach``
+     - ``ht_search_seq``
+     - small
+     - cover
+     - 16
+     - pass
+   * - ``decode.step``
+     - ``ht_sclcore``, ``ht_sclseq``, ``ht_sclpath``, ``ht_sclnode``,
+       ``ht_pmsort``, ``ht_crcsel``
+     - decode
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``decode.reach``
+     - as ``decode.step``
+     - decode
+     - cover
+     - 40
+     - pass
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap`` and
-``wrm.record`` are proved for every trace, and ``rdm.gap`` is proved for every
+violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap``,
+``wrm.record``, ``candidate.adaptive``, ``candidate.base`` and ``decode.step``
+are proved for every trace, and ``rdm.gap`` is proved for every
 trace given the lemmas of ``rdm.beats``, which did not close (see below). The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
@@ -283,9 +332,10 @@ Job bound
 ---------
 
 The job bound of *Houting-SCL interface* is proved for the shares of
-retirement and the write master and, given lemmas that did not close, of the
-read master, each under conditions on its neighbours. The share of decoding is
-left to simulation.
+retirement, the write master and decoding and, given lemmas that did not
+close, of the read master, each under conditions on its neighbours. The start
+of a job and the recovery and table build after the last chunk of a candidate
+are allowances of the bound and are not proved.
 
 ``retire`` runs ``ht_search_ret`` alone with the job tables and result gate of
 ``order`` and with no job table refilled while retirement is still on it. It
@@ -407,13 +457,80 @@ low at most one cycle running, write response after 2 cycles), and in other
 tests the bounds check nothing. Whether the cache kept its condition in a given
 test was not measured.
 
-The share of decoding is not proved. The decode of a pass is bounded in
-principle by its leaf count and the cost of each tree step, but the answers of
-the sorter and the CRC unit, the table build of ``ht_frozen`` and the rerun at
-list size 8 all enter the count, and the package sizes do not shrink the code
-length or the list, so even the smallest harness would hold the whole decoder.
-No such proof was attempted. In simulation the testbench watchdog ends every
-test that runs past its limit, every job of the tests that set up the memory
-for the job bound is held to 1,000 + 8,000 ``n`` cycles, and the 36-candidate
-job is timed against its cycle target. The bound of ``retire`` also runs as an
+Decoding
+^^^^^^^^
+
+``decode.step`` proves the cycles of the table of *Decoder core*, section
+Pass bound: after every tree step the next step is issued, or the result is
+valid when the walk has ended, within the cycles given for that step, and the
+result follows a CRC abort or a line crossing within 4 cycles. The harness
+counts the cycles since the last step, pass handshake or stop, and loads the
+allowance of the step as it is issued, from its stage, chunk, leaf or node
+class, the forks of a rate-1 or SPC node and the list size of the pass.
+
+The harness holds ``ht_sclcore`` with its sequencer ``ht_sclseq``, its datapath
+``ht_sclpath`` and node decoder ``ht_sclnode``, and ``ht_pmsort`` and
+``ht_crcsel`` wired as in the top level. The datapath is cut where its values
+steer no control, so every value below is free in every cycle:
+
+* the eight ``ht_scllane`` instances, so leaf and node LLRs, node sums,
+  partial sums and payloads,
+* the channel bank data and the roles of the information leaves,
+* the path metrics and child metrics of ``ht_pmsort``, whose compares still
+  give a strict order, so that the selection stays one child a lane,
+* the syndromes, RNTI masks, batch decode registers and final compares of
+  ``ht_crcsel``, so that a CRC abort may come at any leaf fork or bit batch
+  and any path may be found,
+* the decisions, ranks and penalties of ``ht_sclnode`` and the penalty and
+  bit registers of the core, and the pointer table of ``ht_sclpath``,
+* the crossing of the metric line. ``formal/fv_sclline.sv`` replaces
+  ``ht_sclline`` with its four-cycle check pipeline, its busy, done and first
+  crossing, and a free crossing at every check, so a line crossing may come
+  at any check.
+
+The code tables are those of ``ht_frozen`` for a frozen set taken from a free
+input at each pass handshake. The harness computes the node classes from it by
+the rules of ``ht_frozen``, with the data one cycle after the address, so the
+walk meets every tree of 32 leaves and every node class and size that fits,
+repetition and rate-0 nodes of 16 leaves included. The list size of each pass
+is free. A pass comes in the cycle after a result is taken only after a
+result that was not a line abort, as in ``ht_search_seq``, whose reruns follow
+only a CRC abort or the end of the tree. Without that condition the proof
+fails: a node read issued just before a line crossing still sums its LLRs
+after the result is taken, and its update reaches a pass handed over in the
+next cycle, which ``ht_search_seq`` never does.
+
+Induction of length 4 holds with lemmas that bound the cycles spent plus the
+most the pass can still take before its next step, computed from the state of
+the sequencer, the step and node pipelines, the one fork or bit batch in
+flight, ``ht_sclnode`` and the line checks, and with lemmas that tie these
+states together. The lemmas have no assertion of their own in the RTL.
+``decode.reach`` shows an information leaf that takes all of its 7 cycles
+(cycle 22), a pass that reaches the end of its tree (cycle 29) and a rate-1 or
+SPC node at list size 8 with at least two forks that is decided (cycle 32).
+``decode.step`` took 40 seconds and ``decode.reach`` 74 seconds, each run
+alone.
+
+The pass bound ``T(N, K, L)`` follows from these cycles by the sum over the
+tree given in *Decoder core*. That sum is by hand and is not a property of the
+proof. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on every pass of
+the simulations, and ``a_step_bound`` checks the cycles after every step.
+
+``candidate.adaptive`` and ``candidate.base`` prove the handoffs of a
+candidate between its passes. ``ht_search_seq`` runs with a decoder that
+accepts a pass while idle and gives its result at any time after it, and with
+free loads, recovery and table builds that answer only work that was started.
+From the launch of its first pass until its last result is taken, a candidate
+spends at most 4 cycles with the adaptive list, a rerun included, and 2
+without, that are neither inside a pass nor spent with its result offered and
+not taken. A result is not taken while retirement is on another job or a
+configuration or bus-error record takes the store port, which the retirement
+share covers. ``candidate.reach`` shows a rerun candidate that uses all 4
+cycles (cycle 10). ``a_handoff_bound`` at the end of ``ht_search_seq`` checks
+the same count in simulation. The three checks take a few seconds each.
+
+In simulation the testbench watchdog ends every test that runs past its
+limit, and every job of the tests that set up the memory for the job bound,
+``bound48`` among them, is held to the job bound of *Houting-SCL interface*
+computed from its own candidates. The bound of ``retire`` also runs as an
 assertion in ``ht_search_ret``, so every simulated record is held to it.

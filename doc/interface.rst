@@ -430,8 +430,52 @@ Ordering
 Job bound
 ---------
 
-A job of ``n`` candidates is done at most 1,000 + 8,000 ``n`` cycles after it
-is at the head of the queue with ring room, when no other job runs, the memory
-returns the first beat of every read within 64 cycles of its address handshake
-and every write response within 64 cycles of the last beat, and each channel's
-ready is high at least one cycle in two.
+A job is done within a bound set by its candidates, counted from the cycle in
+which it is at the head of the queue with ring room, when no other job runs and
+the memory keeps to these limits:
+
+* the first beat of every read comes within 64 cycles of its address
+  handshake, and every later beat within 64 cycles of the beat before it,
+* every write response comes within 64 cycles of the last beat of its burst,
+* ``ARREADY``, ``AWREADY`` and ``WREADY`` are high at least one cycle in two.
+
+The bound is the sum of the terms below over the candidates of the job, plus
+2,961 cycles. A candidate with a configuration error adds its 338 cycles of
+retirement alone. ``L`` is the aggregation level of a candidate, and ``T`` is
+the pass bound of *Decoder core*, section Pass bound, for the
+candidate's ``N`` and ``K``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Cycles
+     - Basis
+   * - job start to the first load, once per job
+     - 1,000
+     - allowance, not proved
+   * - fetch
+     - 987 ``L`` + 141
+     - read master, 7 chunks a CCE at most 141 cycles apart
+   * - recovery and table build after the last chunk
+     - 128
+     - allowance, not proved
+   * - decoding with the adaptive list
+     - ``T(N, K, 2)`` + ``T(N, K, 8)`` + 4
+     - decoder core and candidate handoffs
+   * - decoding without the adaptive list
+     - ``T(N, K, 8)`` + 2
+     - decoder core and candidate handoffs
+   * - retirement and hand-over to the write master
+     - 338
+     - 5 ``CAND_MAX`` in retirement and 98 for a free record slot
+   * - last write response and done, once per job
+     - 1,961
+     - write master
+
+The shares are added as if nothing overlapped. Every stage takes candidates in
+order and waits only for work of earlier candidates, so no candidate ends later
+than the sum of the shares of all candidates up to it. A candidate at level 16
+with ``N`` = 512 and ``K`` = 120 has the largest terms, 23,609 cycles, so a job
+of ``n`` candidates is done within 2,961 + 23,609 ``n`` cycles. *Houting-SCL
+formal checks* gives which shares are proved and at which sizes.

@@ -70,8 +70,8 @@ ring end, never cover a record of a job that was not accepted, and never
 overwrite a record that software has not released. A job is done at the write
 response of its last record. The cycles from the later of its doorbell, its
 ring room and the end of the previous job to that response must stay within
-1,000 + 8,000 n whenever the memory keeps to the conditions of the job bound
-(latency 40, ready low at most one cycle in a row).
+the job bound of its candidates whenever the memory keeps to the conditions of
+the job bound (latency 40, ready low at most one cycle in a row).
 
 The same monitor counts the reads of every 16-byte beat of the read port, from
 which the fetch-count test recovers the CCEs fetched.
@@ -481,7 +481,8 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        of the job bound: first read data 63 cycles after the address, a
        write response 63 cycles after the address and the last beat, every
        ready and memory valid low half the time and never two cycles in a
-       row. The job must end within 1,000 + 8,000 n cycles. Prints
+       row. The job must end within the job bound of its candidates, which
+       must not exceed that of 48 candidates at level 16. Prints
        ``MEASURE bound48_cycles`` and the latencies seen at the ports (a
        burst counted from the later of its request and the end of the burst
        ahead), which must reach 63 and stay at or below 64.
@@ -490,8 +491,8 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - The last level-16 candidates of ``bound48`` as four jobs of one, one,
        two and three candidates, queued back to back with the memory as in
        ``bound48``, so the constant term of the job bound is tested where it
-       counts most. Every job must end within 1,000 + 8,000 n cycles of the
-       later of its doorbell, its ring room and the end of the job before
+       counts most. Every job must end within the job bound of its
+       candidates, counted from the later of its doorbell, its ring room and the end of the job before
        it, and ``MEASURE bound_small`` prints each figure.
    * - ``mix48``
      - ``mix48``
