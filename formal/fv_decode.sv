@@ -1,3 +1,10 @@
+// the lemmas and step allowances are proved by decode.step and assumed by decode.pass
+`ifdef FV_PASS
+`define LEMMA assume
+`else
+`define LEMMA assert
+`endif
+
 module fv_decode
   import ht_pkg::*;
   import ht_scl_pkg::*;
@@ -254,6 +261,28 @@ module fv_decode
       roles_r <= i_roles;
     end
   end
+
+  // frozen row of the previous cycle, for the lemmas of the table windows
+  logic [FRZ_ROW_W-1:0] frz_row_past_r;
+  logic pass_go_past_r;
+
+  logic [NODE_W-1:0] node_idx_past_r;
+
+  logic run_past_r;
+
+  always_ff @(posedge i_clk) begin
+    frz_row_past_r <= frz_row;
+    node_idx_past_r <= node_idx;
+    pass_go_past_r <= i_rst_n && pass_go;
+    run_past_r <= i_rst_n;
+  end
+
+  // row that a reload of the frozen windows fetches: the first after the pass load, else the row
+  // after the node taken
+  logic [FRZ_ROW_W-1:0] reload_row;
+
+  assign reload_row = u_core.u_seq.load_busy_r ? '0
+      : FRZ_ROW_W'((u_core.u_seq.node_last_r + 1'b1) >> 4);
 
   assign frz_bits = frz_bits_r;
   assign node_class = node_class_r;
@@ -544,6 +573,101 @@ module fv_decode
     endcase
   end
 
+`ifdef FV_PASS
+  // pass bound T(N, K, L): the allowances of the steps issued so far, the current one, and the
+  // budget of the steps still to come, with every frozen leaf counted as 3 cycles and every
+  // information leaf as 13 at list size 8 or 10 at list size 2, plus 8 for the end of the walk
+  // and 4 for a stop
+  localparam int FROZEN_BUDGET = 3;
+  localparam int INFO_BUDGET_L8 = 13;
+  localparam int INFO_BUDGET_L2 = 10;
+  localparam int END_RESERVE = 8;
+  localparam int STOP_RESERVE = 4;
+  localparam int PASS_EXTRA = 13;
+  localparam int BW = 12;
+
+  typedef logic [BW-1:0] budget_t;
+
+  function automatic int walk_cycles(int s);
+    int cycles = 0;
+    for (int k = 2; k <= s; k++) cycles += (2 ** (s - k + 1)) * (step_chunks(k) + 1);
+    return cycles;
+  endfunction
+
+  logic [BW-1:0] info_budget;
+  logic [NMAX:0][LEAF_W:0] info_before;
+  budget_t elapsed_r;
+  budget_t spent_r;
+  budget_t remaining;
+  budget_t reserve;
+  budget_t pass_budget;
+
+  assign info_budget = u_core.cfg_r.list8 ? BW'(INFO_BUDGET_L8) : BW'(INFO_BUDGET_L2);
+
+  // what information leaves cost above frozen ones, by constant multiplies
+  function automatic budget_t info_extra(input budget_t count, input logic list8);
+    return list8 ? count * BW'(INFO_BUDGET_L8 - FROZEN_BUDGET)
+        : count * BW'(INFO_BUDGET_L2 - FROZEN_BUDGET);
+  endfunction
+
+  // information leaves below each leaf index
+  always_comb begin
+    info_before[0] = '0;
+    for (int i = 0; i < NMAX; i++) info_before[i+1] = info_before[i] + (LEAF_W + 1)'(!frozen_r[i]);
+  end
+
+  // steps not yet issued, counted stage by stage in walk order, and the leaves not yet decided
+  always_comb begin
+    int k;
+    logic [LEAF_W-1:0] leaf;
+    k = int'(u_core.u_seq.stage_r);
+    leaf = u_core.u_seq.leaf_r;
+    remaining = '0;
+    if (u_core.u_seq.load_busy_r) begin
+      remaining = BW'(walk_cycles(NMAX_LOG)) + BW'(FROZEN_BUDGET * NMAX)
+          + info_extra(BW'(info_before[NMAX]), u_core.cfg_r.list8);
+    end else if (u_core.u_seq.step_valid_r) begin
+      for (int j = 2; j <= NMAX_LOG; j++) begin
+        int issued;
+        issued = int'(leaf >> (j - 1)) + ((j > k) ? 1 : 0);
+        remaining = remaining + BW'((step_chunks(j) + 1) * (2 ** (NMAX_LOG - j + 1) - issued));
+      end
+      remaining = remaining - BW'(u_core.u_seq.chunk_r) + BW'(FROZEN_BUDGET) * BW'(NMAX - int'(leaf))
+          + info_extra(BW'(info_before[NMAX] - info_before[leaf]), u_core.cfg_r.list8);
+    end
+
+    reserve = (u_core.u_seq.step_valid_r || u_core.u_seq.load_busy_r ? BW'(END_RESERVE) : '0)
+        + (u_core.u_line.hit_r || u_core.state_r == 3'd3 ? '0 : BW'(STOP_RESERVE));
+    pass_budget = BW'(FIRST_STEP + walk_cycles(NMAX_LOG) + FROZEN_BUDGET * NMAX + PASS_EXTRA)
+        + info_extra(BW'(info_before[NMAX]), u_core.cfg_r.list8);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elapsed_r <= '0;
+      spent_r <= '0;
+    end else if (pass_go) begin
+      elapsed_r <= BW'(1);
+      spent_r <= '0;
+    end else begin
+      if (busy_r && !result_valid && elapsed_r != '1) elapsed_r <= elapsed_r + 1'b1;
+      if (step_go || stop_go) spent_r <= spent_r + BW'(allow_r);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && busy_r && u_core.state_r != 3'd0) begin
+      assert (elapsed_r <= pass_budget);
+      assert (spent_r <= pass_budget);
+      if (!result_valid) begin
+        assert (elapsed_r <= spent_r + BW'(since_r) + BW'(1));
+        assert (spent_r + BW'(allow_r) + remaining + reserve < pass_budget);
+      end
+    end
+  end
+
+`endif
+
   // lemmas of the pass state and of the one fork or batch in flight
   logic [7:0] tokens;
 
@@ -560,156 +684,203 @@ module fv_decode
 
   always_comb begin
     if (i_rst_n) begin
-      assert ((tokens & (tokens - 1'b1)) == '0);
-      assert (u_core.fork_wait_r == (tokens[6:0] != '0 && !u_core.bits_valid_r));
-      if (u_core.bits_valid_r || u_crc.decode_valid_r || u_crc.check_valid_r) assert (u_core.batch_r);
-      if (tokens[7:3] != '0 && !u_crc.upd_valid_r) assert (!u_core.batch_r);
-      if (u_core.batch_r) assert (tokens != '0);
+      `LEMMA ((tokens & (tokens - 1'b1)) == '0);
+      `LEMMA (u_core.fork_wait_r == (tokens[6:0] != '0 && !u_core.bits_valid_r));
+      if (u_core.bits_valid_r || u_crc.decode_valid_r || u_crc.check_valid_r) `LEMMA (u_core.batch_r);
+      if (tokens[7:3] != '0 && !u_crc.upd_valid_r) `LEMMA (!u_core.batch_r);
+      if (u_core.batch_r) `LEMMA (tokens != '0);
       if (u_core.state_r != 3'd1) begin
-        assert (tokens == '0);
-        assert (!u_core.batch_r && !u_core.inner_r);
-        if (!u_core.u_line.hit_r) assert (!u_core.load_wait_r);
-        assert (!u_core.upd_valid_r);
+        `LEMMA (tokens == '0);
+        `LEMMA (!u_core.batch_r && !u_core.inner_r);
+        if (!u_core.u_line.hit_r) `LEMMA (!u_core.load_wait_r);
+        `LEMMA (!u_core.upd_valid_r);
       end
-      assert (u_core.inner_r == (u_core.u_node.load_r || u_core.u_node.cmp_r
+      `LEMMA (u_core.inner_r == (u_core.u_node.load_r || u_core.u_node.cmp_r
           || u_core.u_node.pending_r || u_core.u_node.waiting_r || u_core.u_node.done_r));
-      if (u_core.u_node.upd_valid_r) assert (u_core.u_node.waiting_r || u_core.u_node.pending_r);
+      if (u_core.u_node.upd_valid_r) `LEMMA (u_core.u_node.waiting_r || u_core.u_node.pending_r);
       if (u_core.node_busy_r && u_core.u_seq.step_valid_r && !u_core.u_seq.step_wait_r)
-        assert (u_core.u_seq.node_read_r);
-      if (u_core.load_wait_r) assert (u_core.node_busy_r && !u_core.inner_r);
-      if (u_core.node_busy_r) assert (u_core.node_class inside {NODE_RATE0, NODE_REP, NODE_RATE1, NODE_SPC});
-      if (u_core.node_busy_r && u_core.node_class == NODE_RATE0) assert (tokens == '0);
+        `LEMMA (u_core.u_seq.node_read_r);
+      if (u_core.load_wait_r) `LEMMA (u_core.node_busy_r && !u_core.inner_r);
+      if (u_core.node_busy_r) `LEMMA (u_core.node_class inside {NODE_RATE0, NODE_REP, NODE_RATE1, NODE_SPC});
+      if (u_core.node_busy_r && u_core.node_class == NODE_RATE0) `LEMMA (tokens == '0);
       if (u_core.node_busy_r && u_core.node_class inside {NODE_RATE1, NODE_SPC} && !u_core.inner_r
           && !u_core.batch_r)
-        assert (tokens == '0);
+        `LEMMA (tokens == '0);
       if (u_core.node_busy_r && u_core.node_class == NODE_REP && tokens != '0)
-        assert (u_core.u_path.sum_valid_r == '0 && !u_core.u_path.p1_valid_r
+        `LEMMA (u_core.u_path.sum_valid_r == '0 && !u_core.u_path.p1_valid_r
             && !u_core.u_path.p2_valid_r);
       if (!u_core.node_busy_r && tokens != '0) begin
-        assert (!u_core.u_path.p1_valid_r && !u_core.u_path.p2_valid_r);
-        assert (u_core.u_seq.step_wait_r || !u_core.u_seq.step_valid_r);
+        `LEMMA (!u_core.u_path.p1_valid_r && !u_core.u_path.p2_valid_r);
+        `LEMMA (u_core.u_seq.step_wait_r || !u_core.u_seq.step_valid_r);
       end
-      if (u_core.inner_r) assert (!u_core.batch_r);
+      if (u_core.inner_r) `LEMMA (!u_core.batch_r);
       if (u_core.u_seq.step_valid_r) begin
-        assert (u_core.u_seq.stage_r >= STAGE_W'(1) && u_core.u_seq.stage_r <= STAGE_W'(NMAX_LOG));
-        assert (u_core.u_seq.chunk_r <= LAST_CHUNK[u_core.u_seq.stage_r]);
-        assert ((u_core.u_seq.leaf_r & ((LEAF_W'(1) << (u_core.u_seq.stage_r - 1'b1)) - 1'b1)) == '0);
+        `LEMMA (u_core.u_seq.stage_r >= STAGE_W'(1) && u_core.u_seq.stage_r <= STAGE_W'(NMAX_LOG));
+        `LEMMA (u_core.u_seq.chunk_r <= LAST_CHUNK[u_core.u_seq.stage_r]);
+        `LEMMA ((u_core.u_seq.leaf_r & ((LEAF_W'(1) << (u_core.u_seq.stage_r - 1'b1)) - 1'b1)) == '0);
         if (u_core.u_seq.node_read_r) begin
-          assert (u_core.u_seq.stage_r < STAGE_W'(NMAX_LOG));
-          assert ((u_core.u_seq.leaf_r & ((LEAF_W'(1) << u_core.u_seq.stage_r) - 1'b1)) == '0);
+          `LEMMA (u_core.u_seq.stage_r < STAGE_W'(NMAX_LOG));
+          `LEMMA ((u_core.u_seq.leaf_r & ((LEAF_W'(1) << u_core.u_seq.stage_r) - 1'b1)) == '0);
         end
       end
       if (u_core.load_wait_r) begin
-        assert (u_core.node_class inside {NODE_RATE1, NODE_SPC});
-        assert (!u_core.batch_r && !u_core.inner_r);
+        `LEMMA (u_core.node_class inside {NODE_RATE1, NODE_SPC});
+        `LEMMA (!u_core.batch_r && !u_core.inner_r);
       end
-      if (u_core.u_seq.step_wait_r) assert (u_core.u_seq.step_valid_r);
-      if (u_core.state_r != 3'd0) assert (u_core.cfg_r.code.n_log == N_LOG_W'(NMAX_LOG));
-      if (u_core.u_seq.load_busy_r) assert (u_core.u_seq.load_cnt_r <= 2'd2);
+      if (u_core.u_seq.step_wait_r) `LEMMA (u_core.u_seq.step_valid_r);
+      if (u_core.state_r != 3'd0) `LEMMA (u_core.cfg_r.code.n_log == N_LOG_W'(NMAX_LOG));
+      if (u_core.u_seq.load_busy_r) `LEMMA (u_core.u_seq.load_cnt_r <= 2'd2);
 
       if (u_core.end_cnt_r != '0) begin
-        assert (!u_core.inner_r && !u_core.batch_r && !u_core.load_wait_r && tokens == '0);
-        assert (!u_core.u_seq.step_valid_r);
-        if (u_core.node_busy_r) assert (u_core.node_class == NODE_RATE0);
+        `LEMMA (!u_core.inner_r && !u_core.batch_r && !u_core.load_wait_r && tokens == '0);
+        `LEMMA (!u_core.u_seq.step_valid_r);
+        if (u_core.node_busy_r) `LEMMA (u_core.node_class == NODE_RATE0);
       end
       if (u_core.u_node.waiting_r)
-        assert ((u_core.u_node.upd_valid_r && u_core.u_node.upd_fork_r) || tokens[7:3] != '0);
+        `LEMMA ((u_core.u_node.upd_valid_r && u_core.u_node.upd_fork_r) || tokens[7:3] != '0);
       if (u_core.u_node.pending_r)
-        assert (u_core.u_node.upd_valid_r && !u_core.u_node.upd_fork_r && tokens == '0);
-      if (u_core.u_node.upd_valid_r) assert (tokens == '0);
-      if (u_core.inner_r && tokens != '0) assert (u_core.u_node.waiting_r && !u_core.upd_info_r);
-      if (u_core.u_node.load_r || u_core.u_node.cmp_r) assert (tokens == '0);
+        `LEMMA (u_core.u_node.upd_valid_r && !u_core.u_node.upd_fork_r && tokens == '0);
+      if (u_core.u_node.upd_valid_r) `LEMMA (tokens == '0);
+      if (u_core.inner_r && tokens != '0) `LEMMA (u_core.u_node.waiting_r && !u_core.upd_info_r);
+      if (u_core.u_node.load_r || u_core.u_node.cmp_r) `LEMMA (tokens == '0);
       if (u_core.inner_r) begin
-        assert (u_core.u_node.spc_r == node_spc);
-        assert (4'(u_core.u_node.last_idx_r) == (node_spc ? node_forks : node_forks - 4'd1));
-        assert (node_forks != '0);
+        `LEMMA (u_core.u_node.spc_r == node_spc);
+        `LEMMA (4'(u_core.u_node.last_idx_r) == (node_spc ? node_forks : node_forks - 4'd1));
+        `LEMMA (node_forks != '0);
       end
       if (u_core.u_node.waiting_r || u_core.u_node.pending_r) begin
-        assert (u_core.u_node.fork_idx_r <= u_core.u_node.last_idx_r);
-        if (u_core.u_node.spc_r) assert (u_core.u_node.fork_idx_r != '0);
+        `LEMMA (u_core.u_node.fork_idx_r <= u_core.u_node.last_idx_r);
+        if (u_core.u_node.spc_r) `LEMMA (u_core.u_node.fork_idx_r != '0);
       end
       if (u_core.inner_r || u_core.batch_r) begin
-        assert (!u_core.line_busy && !u_core.u_line.hit_r && !u_core.plain_seen_r);
-        assert (!(u_core.upd_valid_r && !u_core.upd_fork_r && u_core.upd_check_r));
+        `LEMMA (!u_core.line_busy && !u_core.u_line.hit_r && !u_core.plain_seen_r);
+        `LEMMA (!(u_core.upd_valid_r && !u_core.upd_fork_r && u_core.upd_check_r));
       end
 
-      if (u_core.leaf_valid && u_core.leaf_last) assert (!u_core.u_seq.step_valid_r);
-      if (p1_leaf && u_core.u_path.p1_step_r.last) assert (!u_core.u_seq.step_valid_r);
+      if (u_core.leaf_valid && u_core.leaf_last) `LEMMA (!u_core.u_seq.step_valid_r);
+      if (p1_leaf && u_core.u_path.p1_step_r.last) `LEMMA (!u_core.u_seq.step_valid_r);
 
       // node read chunks in order, none after the last one, and none after the node's update
       if (u_core.node_busy_r || u_core.state_r == 3'd1) begin
         if (u_core.u_path.sum_valid_r[1] && u_core.u_path.sum_end_r[1])
-          assert (!u_core.u_path.sum_valid_r[0] && !p2_node_any && !p1_node_any);
+          `LEMMA (!u_core.u_path.sum_valid_r[0] && !p2_node_any && !p1_node_any);
         if (u_core.u_path.sum_valid_r[0] && u_core.u_path.sum_end_r[0])
-          assert (!p2_node_any && !p1_node_any);
-        if (p2_node_end) assert (!p1_node_any);
+          `LEMMA (!p2_node_any && !p1_node_any);
+        if (p2_node_end) `LEMMA (!p1_node_any);
         if ((u_core.upd_valid_r && u_core.upd_check_r && u_core.node_busy_r
             && u_core.node_class == NODE_RATE0) || (tokens != '0 && u_core.node_busy_r))
-          assert (u_core.u_path.sum_valid_r == '0 && !p2_node_any && !p1_node_any);
+          `LEMMA (u_core.u_path.sum_valid_r == '0 && !p2_node_any && !p1_node_any);
       end
       if (u_core.state_r == 3'd1 && !u_core.line_stop && u_core.node_busy_r
           && !u_core.u_seq.node_read_r)
-        assert (allow_r == node_allow);
+        `LEMMA (allow_r == node_allow);
 
       // the walk after the unit that holds it: the step behind it waits, or there is none
       if (u_core.state_r == 3'd1 && !u_core.line_stop) begin
         if (u_core.node_busy_r && !u_core.u_seq.node_read_r) begin
-          assert (u_core.u_seq.step_valid_r == !node_final);
-          if (!node_final) assert (u_core.u_seq.step_wait_r);
+          `LEMMA (u_core.u_seq.step_valid_r == !node_final);
+          if (!node_final) `LEMMA (u_core.u_seq.step_wait_r);
         end
         if (!u_core.node_busy_r && tokens[7:3] != '0) begin
-          assert (u_core.u_seq.step_valid_r == !u_core.fork_last_r);
-          if (!u_core.fork_last_r) assert (u_core.u_seq.step_wait_r);
+          `LEMMA (u_core.u_seq.step_valid_r == !u_core.fork_last_r);
+          if (!u_core.fork_last_r) `LEMMA (u_core.u_seq.step_wait_r);
         end
         if (!u_core.node_busy_r && u_core.leaf_valid && !u_core.leaf_frozen) begin
-          assert (u_core.u_seq.step_valid_r == !u_core.leaf_last);
-          if (!u_core.leaf_last) assert (u_core.u_seq.step_wait_r);
+          `LEMMA (u_core.u_seq.step_valid_r == !u_core.leaf_last);
+          if (!u_core.leaf_last) `LEMMA (u_core.u_seq.step_wait_r);
         end
         if (!u_core.node_busy_r && p1_leaf && !u_core.u_path.p1_step_r.frozen) begin
-          assert (u_core.u_seq.step_valid_r == !u_core.u_path.p1_step_r.last);
-          if (!u_core.u_path.p1_step_r.last) assert (u_core.u_seq.step_wait_r);
+          `LEMMA (u_core.u_seq.step_valid_r == !u_core.u_path.p1_step_r.last);
+          if (!u_core.u_path.p1_step_r.last) `LEMMA (u_core.u_seq.step_wait_r);
         end
       end
       if (u_core.state_r == 3'd3 || (u_core.state_r == 3'd1 && u_core.u_line.hit_r))
-        assert (allow_r == 8'(STOP_END));
+        `LEMMA (allow_r == 8'(STOP_END));
       if (u_core.state_r != 3'd1 || u_core.u_line.hit_r) begin
-        assert (!u_core.u_seq.step_valid_r && !u_core.u_seq.load_busy_r && !u_core.load_r);
-        if (!u_core.u_line.hit_r) assert (u_core.end_cnt_r == '0);
+        `LEMMA (!u_core.u_seq.step_valid_r && !u_core.u_seq.load_busy_r && !u_core.load_r);
+        if (!u_core.u_line.hit_r) `LEMMA (u_core.end_cnt_r == '0);
       end
       if (u_core.node_busy_r) begin
-        assert (u_core.node_log >= STAGE_W'(1) && u_core.node_log < STAGE_W'(NMAX_LOG));
+        `LEMMA (u_core.node_log >= STAGE_W'(1) && u_core.node_log < STAGE_W'(NMAX_LOG));
         if (u_core.node_class inside {NODE_RATE1, NODE_SPC})
-          assert (u_core.node_log <= STAGE_W'(RATE1_MAX_LOG));
+          `LEMMA (u_core.node_log <= STAGE_W'(RATE1_MAX_LOG));
       end
       if (u_core.u_seq.node_read_r) begin
-        assert (u_core.u_seq.step_valid_r && !u_core.u_seq.step_wait_r && !u_core.u_seq.step_gap_r);
-        assert (u_core.node_busy_r == (u_core.u_seq.chunk_r != '0));
-        assert (u_core.u_seq.node_log_r == u_core.u_seq.stage_r);
+        `LEMMA (u_core.u_seq.step_valid_r && !u_core.u_seq.step_wait_r && !u_core.u_seq.step_gap_r);
+        `LEMMA (u_core.node_busy_r == (u_core.u_seq.chunk_r != '0));
+        `LEMMA (u_core.u_seq.node_log_r == u_core.u_seq.stage_r);
       end
-      if (u_core.u_seq.step_gap_r) assert (u_core.u_seq.step_valid_r && !u_core.u_seq.step_wait_r);
+      // frozen windows of the sequencer hold the rows of the pass's frozen set, and the node
+      // taken has the class of that set
+      if (!pass_go_past_r && run_past_r) begin
+        `LEMMA (frz_bits_r == frozen_r[frz_row_past_r*FRZ_ROW_BITS+:FRZ_ROW_BITS]);
+        `LEMMA (node_class_r == ((node_idx_past_r == '0) ? NODE_GENERAL
+            : classes[node_idx_past_r]));
+      end
+      if (u_core.node_busy_r || u_core.u_seq.node_read_r) begin
+        `LEMMA (u_core.node_class == classes[(NODE_W'(NMAX) | NODE_W'(u_core.u_seq.node_first_r))
+            >> u_core.u_seq.node_log_r]);
+        `LEMMA (u_core.u_seq.node_last_r == (u_core.u_seq.node_first_r
+            | ((LEAF_W'(1) << u_core.u_seq.node_log_r) - 1'b1)));
+      end
+      if (u_core.u_seq.node_read_r) `LEMMA (u_core.u_seq.leaf_r == u_core.u_seq.node_first_r);
+      `LEMMA ((u_core.u_seq.frz_reload_r & (u_core.u_seq.frz_reload_r - 1'b1)) == '0);
+      if (u_core.u_seq.frz_reload_r != '0) begin
+        `LEMMA (u_core.u_seq.frz_fill_r == '0);
+        `LEMMA (u_core.u_seq.frz_row_r == (u_core.u_seq.frz_reload_r[0] ? reload_row
+            : FRZ_ROW_W'(reload_row + 1'b1)));
+        if (u_core.u_seq.frz_reload_r[2])
+          `LEMMA (u_core.u_seq.frz_cur_r == frozen_r[reload_row*FRZ_ROW_BITS+:FRZ_ROW_BITS]);
+      end
+      if (pass_go_past_r) `LEMMA (u_core.u_seq.load_busy_r && u_core.u_seq.load_cnt_r == '0);
+      if (u_core.u_seq.frz_reload_r != '0 && !u_core.u_seq.load_busy_r)
+        `LEMMA (u_core.node_busy_r || u_core.u_seq.node_read_r || u_core.u_line.hit_r
+            || u_core.state_r != 3'd1);
+      `LEMMA (allow_r <= 8'd60);
+      if (u_core.u_seq.load_busy_r) begin
+        `LEMMA (u_core.u_seq.frz_reload_r == (3'b001 << u_core.u_seq.load_cnt_r));
+        `LEMMA (!u_core.u_seq.step_valid_r && u_core.u_seq.frz_fill_r == '0);
+      end
+      if (u_core.u_seq.step_valid_r && u_core.u_seq.frz_reload_r == '0
+          && !u_core.u_seq.load_busy_r) begin
+        `LEMMA (u_core.u_seq.frz_cur_r
+            == frozen_r[(u_core.u_seq.leaf_r >> 4)*FRZ_ROW_BITS+:FRZ_ROW_BITS]);
+        if (u_core.u_seq.frz_fill_r == '0) begin
+          `LEMMA (u_core.u_seq.frz_nxt_r
+              == frozen_r[FRZ_ROW_W'((u_core.u_seq.leaf_r >> 4) + 1)*FRZ_ROW_BITS+:FRZ_ROW_BITS]);
+        end
+        if (u_core.u_seq.frz_fill_r[1] == '0) begin
+          `LEMMA (u_core.u_seq.frz_row_r == FRZ_ROW_W'((u_core.u_seq.leaf_r >> 4) + 1));
+        end
+      end
+      if (u_core.u_seq.step_valid_r && u_core.u_seq.op_r == OP_F)
+        `LEMMA ((u_core.u_seq.leaf_r & ((LEAF_W'(1) << u_core.u_seq.stage_r) - 1'b1)) == '0);
+      if (u_core.u_seq.step_valid_r && u_core.u_seq.op_r == OP_G)
+        `LEMMA (u_core.u_seq.leaf_r[u_core.u_seq.stage_r-1] && !u_core.u_seq.node_read_r);
+      if (u_core.u_seq.step_gap_r) `LEMMA (u_core.u_seq.step_valid_r && !u_core.u_seq.step_wait_r);
       if (u_core.state_r == 3'd1 && (u_core.u_path.sum_valid_r != '0 || (u_core.u_path.p1_valid_r
           && u_core.u_path.p1_step_r.node) || (u_core.u_path.p2_valid_r && u_core.u_path.p2_node_r)))
-        assert (u_core.node_busy_r);
+        `LEMMA (u_core.node_busy_r);
       if (u_core.load_r || u_core.start_r || u_core.u_seq.load_busy_r) begin
-        assert (tokens == '0 && !u_core.upd_valid_r && u_core.u_path.sum_valid_r == '0);
-        assert (!u_core.u_path.p1_valid_r && !u_core.u_path.p2_valid_r && !u_core.node_busy_r);
-        assert (u_core.end_cnt_r == '0 && !u_core.end_r && !u_core.plain_seen_r);
+        `LEMMA (tokens == '0 && !u_core.upd_valid_r && u_core.u_path.sum_valid_r == '0);
+        `LEMMA (!u_core.u_path.p1_valid_r && !u_core.u_path.p2_valid_r && !u_core.node_busy_r);
+        `LEMMA (u_core.end_cnt_r == '0 && !u_core.end_r && !u_core.plain_seen_r);
       end
       if (u_core.inner_r || u_core.batch_r) begin
-        assert (u_core.node_busy_r);
-        assert (u_core.node_class inside {NODE_RATE1, NODE_SPC});
+        `LEMMA (u_core.node_busy_r);
+        `LEMMA (u_core.node_class inside {NODE_RATE1, NODE_SPC});
       end
-      if (u_core.pass_ready_r) assert (u_core.state_r == 3'd0);
-      if (u_core.state_r inside {3'd1, 3'd2, 3'd3}) assert (busy_r);
-      if (busy_r) assert (u_core.state_r != 3'd0);
-      assert (result_valid == (u_core.state_r == 3'd4));
+      if (u_core.pass_ready_r) `LEMMA (u_core.state_r == 3'd0);
+      if (u_core.state_r inside {3'd1, 3'd2, 3'd3}) `LEMMA (busy_r);
+      if (busy_r) `LEMMA (u_core.state_r != 3'd0);
+      `LEMMA (result_valid == (u_core.state_r == 3'd4));
     end
   end
 
   always_comb begin
     if (i_rst_n && busy_r && !result_valid) begin
-      assert (since_r < allow_r);
-      assert (9'(since_r) + 9'(rest) < 9'(allow_r));
+      `LEMMA (since_r < allow_r);
+      `LEMMA (9'(since_r) + 9'(rest) < 9'(allow_r));
     end
   end
 

@@ -52,6 +52,7 @@ PROOFS = [
     ("candidate.base", "candidate.sby", "base", "small"),
     ("candidate.reach", "candidate.sby", "reach", "small"),
     ("decode.step", "decode.sby", "step", "decode"),
+    ("decode.pass", "decode.sby", "pass", "decode"),
     ("decode.reach", "decode.sby", "reach", "decode"),
 ]
 
