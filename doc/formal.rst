@@ -203,6 +203,12 @@ Checks
      - prove, k-induction
      - 4
      - pass
+   * - ``decode.pass``
+     - as ``decode.step``
+     - decode
+     - prove, k-induction
+     - 1
+     - pass, given ``decode.step``
    * - ``decode.reach``
      - as ``decode.step``
      - decode
@@ -213,7 +219,8 @@ Checks
 A bounded check says that no trace from reset of at most that many cycles
 violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap``,
 ``wrm.record``, ``candidate.adaptive``, ``candidate.base`` and ``decode.step``
-are proved for every trace, and ``rdm.gap`` is proved for every
+are proved for every trace, ``decode.pass`` for every trace given the lemmas
+of ``decode.step``, and ``rdm.gap`` is proved for every
 trace given the lemmas of ``rdm.beats``, which did not close (see below). The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
@@ -508,13 +515,29 @@ states together. The lemmas have no assertion of their own in the RTL.
 ``decode.reach`` shows an information leaf that takes all of its 7 cycles
 (cycle 22), a pass that reaches the end of its tree (cycle 29) and a rate-1 or
 SPC node at list size 8 with at least two forks that is decided (cycle 32).
-``decode.step`` took 40 seconds and ``decode.reach`` 74 seconds, each run
-alone.
+``decode.pass`` proves the pass bound ``T(N, K, L)`` of *Decoder core* at
+``N`` = 32 for every frozen set, with ``K`` its number of information leaves,
+and both list sizes: the result of every pass is valid at most ``T`` cycles
+after its handshake. The harness adds up the allowances of the steps issued so
+far and shows that, with the allowance of the current step and a budget of
+the steps still to come, they stay below ``T``. The budget counts, stage by
+stage in walk order, the steps above the leaves that are not yet issued, the
+leaves not yet decided at 3 cycles a frozen leaf and 13 or 10 an information
+leaf, 8 cycles until the walk has ended and 4 until the pass has stopped. A
+node decoded whole moves the walk past the leaves and steps it replaces, so its
+allowance must fit their budget, which is what makes the bound hold for every
+tree. The check assumes the lemmas and the step allowances of ``decode.step``
+and adds lemmas that the frozen rows in the windows of ``ht_sclseq`` and the
+class of the node taken are those of the pass's frozen set, which
+``decode.step`` proves. It holds by induction of length 1 with bitwuzla, and
+did not finish in 4 minutes with yices.
 
-The pass bound ``T(N, K, L)`` follows from these cycles by the sum over the
-tree given in *Decoder core*. That sum is by hand and is not a property of the
-proof. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on every pass of
-the simulations, and ``a_step_bound`` checks the cycles after every step.
+``decode.step`` took 32 seconds, ``decode.pass`` 66 seconds and
+``decode.reach`` 74 seconds, each run alone. At full size the bound ``T``
+follows from the same step cycles by the same sum, taken by hand over trees of
+up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
+every pass of the simulations, and ``a_step_bound`` checks the cycles after
+every step.
 
 ``candidate.adaptive`` and ``candidate.base`` prove the handoffs of a
 candidate between its passes. ``ht_search_seq`` runs with a decoder that

@@ -124,6 +124,11 @@ rerun is offered in the next cycle, and ``ht_sclcore`` accepts it in that cycle.
 The pass order does not advance, and the recovery and build of the other slot go
 on while the rerun is decoded.
 
+From the launch of its first pass to the take of its last result, a candidate
+spends at most 4 cycles outside its passes with the adaptive list, a rerun
+included, and 2 without, not counting cycles in which its result waits for
+retirement or for the store port (``a_handoff_bound``).
+
 .. list-table::
    :header-rows: 1
 
