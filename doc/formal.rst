@@ -226,8 +226,8 @@ error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. The whole target took
-six minutes and twenty seconds with two jobs, on a machine shared with other
-builds, of which ``rdm.beats`` takes its full 240 seconds.
+five minutes and twenty-four seconds with two jobs, on a machine shared with
+other builds, of which ``rdm.beats`` takes its full 240 seconds.
 
 Structure
 ---------

@@ -163,7 +163,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.0% | `make coverage` |
-| formal checks | every check passes | 18 of 19 (6 proofs, 5 bounded checks, 4 covers, 3 structural); the read-master lemmas `rdm.beats` are undecided | `make formal` |
+| formal checks | every check passes | 24 of 25 (10 proofs, 5 bounded checks, 6 covers, 3 structural); the read-master lemmas `rdm.beats` are undecided | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
 | mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
 | cells, full design before placement | | 811,630 | `make synth` |
