@@ -304,7 +304,7 @@ package ht_tb_env_pkg;
       start = jobs[k].doorbell_cycle;
       if (jobs[k].room_cycle > start) start = jobs[k].room_cycle;
       if (k > 0 && jobs[k-1].done_cycle > start) start = jobs[k-1].done_cycle;
-      limit = 1000 + 8000 * longint'(jobs[k].count());
+      limit = job_bound(jobs[k], adaptive_en);
       if (!bound_mode || jobs[k].room_cycle < 0) return;
       bound_checked++;
       if (jobs[k].done_cycle - start > limit)

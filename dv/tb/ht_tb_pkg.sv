@@ -298,6 +298,50 @@ package ht_tb_pkg;
     return 1'b1;
   endfunction
 
+  // job bound of the interface, summed over the candidates of a job
+  localparam int BOUND_START = 1000;
+  localparam int BOUND_DONE = 1961;
+  localparam int BOUND_CCE = 7 * 141;
+  localparam int BOUND_REQUEST = 141;
+  localparam int BOUND_BUILD = 128;
+  localparam int BOUND_RECORD = 5 * CAND_MAX + 98;
+
+  function automatic int pass_bound(int n, int k, bit list8);
+    int walk;
+    walk = 0;
+    for (int s = 2; s <= n; s++) begin
+      int chunks;
+      chunks = (s - 1 > $clog2(PE)) ? 2 ** (s - 1 - $clog2(PE)) : 1;
+      walk += (2 ** (n - s + 1)) * (chunks + 1);
+    end
+    return 17 + walk + 3 * ((2 ** n) - k) + (list8 ? 13 : 10) * k;
+  endfunction
+
+  function automatic longint job_bound(job_c job, bit adaptive);
+    longint cycles;
+    cycles = BOUND_START + BOUND_DONE;
+    foreach (job.cand[i]) begin
+      cand_word_t c;
+      c = job.cand[i];
+      cycles += BOUND_RECORD;
+      if (cand_is_valid(c)) begin
+        int k;
+        int n;
+        k = int'(c.a) + CRC_W;
+        n = int'(mother_n_log(K_W'(k), E_W'(CCE_LLRS * int'(c.level))));
+        cycles += BOUND_CCE * int'(c.level) + BOUND_REQUEST + BOUND_BUILD;
+        cycles += adaptive ? pass_bound(
+            n, k, 1'b0
+        ) + pass_bound(
+            n, k, 1'b1
+        ) + 4 : pass_bound(
+            n, k, 1'b1
+        ) + 2;
+      end
+    end
+    return cycles;
+  endfunction
+
   function automatic cand_word_t make_cand(int first_cce, int level, int a);
     cand_word_t c;
     c = '0;

@@ -458,9 +458,11 @@ task automatic test_bound48(output string why);
   start = env.jobs[0].doorbell_cycle;
   if (env.jobs[0].room_cycle > start) start = env.jobs[0].room_cycle;
   cycles = env.jobs[0].done_cycle - start;
-  limit  = 1000 + 8000 * longint'(CAND_MAX);
+  limit  = job_bound(env.jobs[0], env.adaptive_en);
   $display("MEASURE bound48_cycles %0d bound %0d %s", cycles, limit,
            (cycles <= limit) ? "met" : "missed");
+  if (limit > 2961 + 23609 * longint'(CAND_MAX))
+    tb_error($sformatf("job bound %0d above the bound of %0d candidates", limit, CAND_MAX));
   $display(
       "%s: first read beat at most %0d cycles after its address over %0d bursts, write response at most %0d cycles after the last beat over %0d bursts",
       test_name, lat_read_max, lat_reads, lat_write_max, lat_writes);
@@ -814,7 +816,7 @@ task automatic test_bound_small(output string why);
     if (k > 0 && env.jobs[k-1].done_cycle > start) start = env.jobs[k-1].done_cycle;
     $display("MEASURE bound_small job %0d of %0d candidates: %0d cycles, bound %0d", k,
              env.jobs[k].count(), env.jobs[k].done_cycle - start,
-             1000 + 8000 * env.jobs[k].count());
+             job_bound(env.jobs[k], env.adaptive_en));
   end
   if (env.bound_checked != short_jobs.size())
     tb_error($sformatf("%0d of %0d jobs held to the bound", env.bound_checked, short_jobs.size()));
