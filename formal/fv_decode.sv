@@ -771,6 +771,8 @@ module fv_decode
             && u_core.node_class == NODE_RATE0) || (tokens != '0 && u_core.node_busy_r))
           `LEMMA (u_core.u_path.sum_valid_r == '0 && !p2_node_any && !p1_node_any);
       end
+      if (u_core.state_r inside {3'd2, 3'd3})
+        `LEMMA (u_core.u_path.sum_valid_r == '0 && !p2_node_any && !p1_node_any);
       if (u_core.state_r == 3'd1 && !u_core.line_stop && u_core.node_busy_r
           && !u_core.u_seq.node_read_r)
         `LEMMA (allow_r == node_allow);
