@@ -60,7 +60,9 @@ free inputs in reset and then held, so the ring clear after a change of ring
 registers is not covered by the write-master proofs.
 
 With the decode package every code has ``N`` = 32 and a step at the root takes
-two chunks. ``LIST`` stays 8. ``PE`` is 8 rather than smaller so that a rate-1
+two chunks. The decode64 package differs only in ``NMAX`` = 64, so that the
+root step takes four chunks and a rate-0 or repetition node of 32 leaves is
+read in two. ``LIST`` stays 8. ``PE`` is 8 rather than smaller so that a rate-1
 or SPC node of 16 leaves is read in one chunk, as at full size, where only
 rate-0 and repetition nodes of 128 leaves or more take several chunks.
 
@@ -215,6 +217,18 @@ Checks
      - cover
      - 40
      - pass
+   * - ``decode64.step``
+     - as ``decode.step``
+     - decode64
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``decode64.pass``
+     - as ``decode.step``
+     - decode64
+     - prove, k-induction
+     - 1
+     - undecided, known issue
 
 A bounded check says that no trace from reset of at most that many cycles
 violates a property. ``regs``, ``retire``, ``rdm.queues``, ``wrm.gap``,
@@ -226,8 +240,9 @@ error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. The whole target took
-five minutes and twenty-four seconds with two jobs, on a machine shared with
-other builds, of which ``rdm.beats`` takes its full 240 seconds.
+eight minutes and ten seconds with two jobs, on a machine shared with other
+builds, of which ``rdm.beats`` and ``decode64.pass`` take their full 240
+seconds each.
 
 Structure
 ---------
@@ -532,8 +547,13 @@ class of the node taken are those of the pass's frozen set, which
 ``decode.step`` proves. It holds by induction of length 1 with bitwuzla, and
 did not finish in 4 minutes with yices.
 
-``decode.step`` took 32 seconds, ``decode.pass`` 66 seconds and
-``decode.reach`` 74 seconds, each run alone. At full size the bound ``T``
+``decode64.step`` and ``decode64.pass`` run the same checks at ``N`` = 64.
+The step allowances hold there too. The pass bound did not close in the 240
+seconds of ``make formal``, with bitwuzla at induction length 1 or with yices
+at length 2, and is listed in ``dv/tests/known_issues.txt``.
+
+In the last run of ``make formal`` ``decode.step`` took 29 seconds,
+``decode.pass`` 65, ``decode.reach`` 71 and ``decode64.step`` 26. At full size the bound ``T``
 follows from the same step cycles by the same sum, taken by hand over trees of
 up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
 every pass of the simulations, and ``a_step_bound`` checks the cycles after

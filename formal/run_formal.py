@@ -28,6 +28,12 @@ PACKAGES = {
         ("parameter int CAND_MAX = 48;", "parameter int CAND_MAX = 8;"),
         ("parameter int A_MAX = 96;", "parameter int A_MAX = 24;"),
     ],
+    "decode64": [
+        ("parameter int NMAX = 512;", "parameter int NMAX = 64;"),
+        ("parameter int PE = 64;", "parameter int PE = 8;"),
+        ("parameter int CAND_MAX = 48;", "parameter int CAND_MAX = 8;"),
+        ("parameter int A_MAX = 96;", "parameter int A_MAX = 24;"),
+    ],
 }
 
 # name, sby file, task, package
@@ -54,6 +60,8 @@ PROOFS = [
     ("decode.step", "decode.sby", "step", "decode"),
     ("decode.pass", "decode.sby", "pass", "decode"),
     ("decode.reach", "decode.sby", "reach", "decode"),
+    ("decode64.pass", "decode.sby", "pass", "decode64"),
+    ("decode64.step", "decode.sby", "step", "decode64"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every

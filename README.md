@@ -163,7 +163,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | noiseless one-bit-neighbour DCIs reported found, every RNTI bit and level | none | 0 of 2,560 | `make bler` |
 | mean depth at abort on noise at the BLER operating points, levels 1 to 16, adaptive list | under 40% | 62.6 to 71.8% (missed) | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.0% | `make coverage` |
-| formal checks | every check passes | 24 of 25 (10 proofs, 5 bounded checks, 6 covers, 3 structural); the read-master lemmas `rdm.beats` are undecided | `make formal` |
+| formal checks | every check passes | 25 of 27 (11 proofs, 5 bounded checks, 6 covers, 3 structural); the read-master lemmas `rdm.beats` and the pass bound at N = 64 `decode64.pass` are undecided | `make formal` |
 | mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
 | mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
 | cells, full design before placement | | 811,630 | `make synth` |
@@ -221,5 +221,5 @@ Failing tests run in `make test` and are listed with their reasons in
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
 | `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing: the first, at 45% utilization and density 0.55, to free the shared machine, with 4,688 violations after its second pass, and the second, at 30% and 0.45 (the committed `syn/config.mk`), when its session ended, with 1,682 violations at 90% of its second pass (its first pass took 40 minutes); no other unit has been laid out |
-| The formal job bound is proved share by share, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; the decoding pass bound is proved at N = 32 and taken by hand from the same step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
+| The formal job bound is proved share by share, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; the decoding pass bound is proved at N = 32, did not close at N = 64 within the time limit (`decode64.pass`), and is taken by hand from the same step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
