@@ -240,7 +240,7 @@ error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. The whole target took
-eight minutes and ten seconds with two jobs, on a machine shared with other
+nine minutes and forty seconds with two jobs, on a machine shared with other
 builds, of which ``rdm.beats`` and ``decode64.pass`` take their full 240
 seconds each.
 
