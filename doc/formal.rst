@@ -1,8 +1,8 @@
 Houting-SCL formal checks
 =========================
 
-``make formal`` runs SymbiYosys on the bus ports, on the record path and on the
-progress of the bus masters, and checks the netlists of the bus masters and the
+``make formal`` runs SymbiYosys on the bus ports, on the record path, on the
+progress of the bus masters and of decoding, and checks the netlists of the bus masters and the
 register slave for combinational paths. Each proof has its own harness in
 ``formal/``, which drives the inputs of the units under proof, states the
 environment as assumptions and checks the properties as immediate assertions
@@ -22,8 +22,8 @@ in ``build/formal``.
 Sizes
 -----
 
-The proofs read ``ht_pkg`` either at full size or with the following reduced
-values, substituted by the runner into a copy of the package.
+The proofs read ``ht_pkg`` either at full size or with one of the following
+sets of reduced values, substituted by the runner into a copy of the package.
 
 .. list-table::
    :header-rows: 1
@@ -31,21 +31,40 @@ values, substituted by the runner into a copy of the package.
    * - Parameter
      - Full
      - Small
+     - Decode
+   * - ``NMAX``
+     - 512
+     - 512
+     - 32
+   * - ``PE``
+     - 64
+     - 64
+     - 8
    * - ``CAND_MAX``
      - 48
+     - 8
      - 8
    * - ``A_MAX``
      - 96
      - 24
+     - 24
    * - ``RING_IDX_W``
      - 16
      - 8
+     - 16
 
 With the small package a job holds at most 8 candidates, a payload is 24 bits
 wide and the ring holds at most 128 records. Eight is the smallest candidate
 count that ``ht_search_lowest`` accepts. The ring base and size are taken from
 free inputs in reset and then held, so the ring clear after a change of ring
 registers is not covered by the write-master proofs.
+
+With the decode package every code has ``N`` = 32 and a step at the root takes
+two chunks. The decode64 package differs only in ``NMAX`` = 64, so that the
+root step takes four chunks and a rate-0 or repetition node of 32 leaves is
+read in two. ``LIST`` stays 8. ``PE`` is 8 rather than smaller so that a rate-1
+or SPC node of 16 leaves is read in one chunk, as at full size, where only
+rate-0 and repetition nodes of 128 leaves or more take several chunks.
 
 Checks
 ------
@@ -179,17 +198,68 @@ Checks
      - bmc
      - 10
      - pass
+   * - ``candidate.adaptive``
+     - ``ht_search_seq``, adaptive list
+     - small
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``candidate.base``
+     - ``ht_search_seq``, list 8 alone
+     - small
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``candidate.reach``
+     - ``ht_search_seq``
+     - small
+     - cover
+     - 16
+     - pass
+   * - ``decode.step``
+     - ``ht_sclcore``, ``ht_sclseq``, ``ht_sclpath``, ``ht_sclnode``,
+       ``ht_pmsort``, ``ht_crcsel``
+     - decode
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``decode.pass``
+     - as ``decode.step``
+     - decode
+     - prove, k-induction
+     - 1
+     - pass, given ``decode.step``
+   * - ``decode.reach``
+     - as ``decode.step``
+     - decode
+     - cover
+     - 40
+     - pass
+   * - ``decode64.step``
+     - as ``decode.step``
+     - decode64
+     - prove, k-induction
+     - 4
+     - pass
+   * - ``decode64.pass``
+     - as ``decode.step``
+     - decode64
+     - prove, k-induction
+     - 1
+     - undecided, known issue
 
 A bounded check says that no trace from reset of at most that many cycles
 violates a property. ``regs``, ``retire``, ``wrm.gap``, ``wrm.record``, the
 read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed``
-and ``rdm.sum``) and ``rdm.gap`` are proved for every trace. The burst, order and
+and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base`` and
+``decode.step`` are proved for every trace, and ``decode.pass`` for every trace
+given the lemmas of ``decode.step``. The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. The whole target took
-146 seconds with 8 jobs (``make formal JOBS=8``), on a machine shared with other
-builds.
+given in the results table of the README, of which ``decode64.pass`` takes
+its full 240 seconds.
 
 Structure
 ---------
@@ -301,8 +371,10 @@ Job bound
 ---------
 
 The job bound of *Houting-SCL interface* is proved for the shares of
-retirement, the write master and the read master, each under conditions on its
-neighbours. The share of decoding is left to simulation.
+retirement, the write master, the read master and decoding, each under
+conditions on its neighbours. The start of a job and the recovery and table
+build after the last chunk of a candidate are allowances of the bound and are
+not proved.
 
 ``retire`` runs ``ht_search_ret`` alone with the job tables and result gate of
 ``order`` and with no job table refilled while retirement is still on it. It
@@ -319,8 +391,7 @@ target.
 
 The bus-master proofs (``fv_rdm_bound.sv`` and ``fv_wrm_bound.sv``) assume the
 following of the memory and of the cache. Each condition follows from the
-memory conditions of the job bound, except the one on later read beats, which
-the job bound leaves open, and the one on chunks. ``ht_ccecache`` keeps that one
+memory conditions of the job bound, except the one on chunks. ``ht_ccecache`` keeps that one
 by its alternation of fill and read on its RAM port, which is not proved. In
 the build without the cache the chunks go straight to rate recovery, which can
 hold them back for a whole decode, so the read-master bound says nothing there.
@@ -514,13 +585,101 @@ low at most one cycle running, write response after 2 cycles), and in other
 tests the bounds check nothing. Whether the cache kept its condition in a given
 test was not measured.
 
-The share of decoding is not proved. The decode of a pass is bounded in
-principle by its leaf count and the cost of each tree step, but the answers of
-the sorter and the CRC unit, the table build of ``ht_frozen`` and the rerun at
-list size 8 all enter the count, and the package sizes do not shrink the code
-length or the list, so even the smallest harness would hold the whole decoder.
-No such proof was attempted. In simulation the testbench watchdog ends every
-test that runs past its limit, every job of the tests that set up the memory
-for the job bound is held to 1,000 + 8,000 ``n`` cycles, and the 36-candidate
-job is timed against its cycle target. The bound of ``retire`` also runs as an
+Decoding
+^^^^^^^^
+
+``decode.step`` proves the cycles of the table of *Decoder core*, section
+Pass bound: after every tree step the next step is issued, or the result is
+valid when the walk has ended, within the cycles given for that step, and the
+result follows a CRC abort or a line crossing within 4 cycles. The harness
+counts the cycles since the last step, pass handshake or stop, and loads the
+allowance of the step as it is issued, from its stage, chunk, leaf or node
+class, the forks of a rate-1 or SPC node and the list size of the pass.
+
+The harness holds ``ht_sclcore`` with its sequencer ``ht_sclseq``, its datapath
+``ht_sclpath`` and node decoder ``ht_sclnode``, and ``ht_pmsort`` and
+``ht_crcsel`` wired as in the top level. The datapath is cut where its values
+steer no control, so every value below is free in every cycle:
+
+* the eight ``ht_scllane`` instances, so leaf and node LLRs, node sums,
+  partial sums and payloads,
+* the channel bank data and the roles of the information leaves,
+* the path metrics and child metrics of ``ht_pmsort``, whose compares still
+  give a strict order, so that the selection stays one child a lane,
+* the syndromes, RNTI masks, batch decode registers and final compares of
+  ``ht_crcsel``, so that a CRC abort may come at any leaf fork or bit batch
+  and any path may be found,
+* the decisions, ranks and penalties of ``ht_sclnode`` and the penalty and
+  bit registers of the core, and the pointer table of ``ht_sclpath``,
+* the crossing of the metric line. ``formal/fv_sclline.sv`` replaces
+  ``ht_sclline`` with its four-cycle check pipeline, its busy, done and first
+  crossing, and a free crossing at every check, so a line crossing may come
+  at any check.
+
+The code tables are those of ``ht_frozen`` for a frozen set taken from a free
+input at each pass handshake. The harness computes the node classes from it by
+the rules of ``ht_frozen``, with the data one cycle after the address, so the
+walk meets every tree of 32 leaves and every node class and size that fits,
+repetition and rate-0 nodes of 16 leaves included. The list size of each pass
+is free. A pass comes in the cycle after a result is taken only after a
+result that was not a line abort, as in ``ht_search_seq``, whose reruns follow
+only a CRC abort or the end of the tree. Without that condition the proof
+fails: a node read issued just before a line crossing still sums its LLRs
+after the result is taken, and its update reaches a pass handed over in the
+next cycle, which ``ht_search_seq`` never does.
+
+Induction of length 4 holds with lemmas that bound the cycles spent plus the
+most the pass can still take before its next step, computed from the state of
+the sequencer, the step and node pipelines, the one fork or bit batch in
+flight, ``ht_sclnode`` and the line checks, and with lemmas that tie these
+states together. The lemmas have no assertion of their own in the RTL.
+``decode.reach`` shows an information leaf that takes all of its 7 cycles
+(cycle 22), a pass that reaches the end of its tree (cycle 29) and a rate-1 or
+SPC node at list size 8 with at least two forks that is decided (cycle 32).
+``decode.pass`` proves the pass bound ``T(N, K, L)`` of *Decoder core* at
+``N`` = 32 for every frozen set, with ``K`` its number of information leaves,
+and both list sizes: the result of every pass is valid at most ``T`` cycles
+after its handshake. The harness adds up the allowances of the steps issued so
+far and shows that, with the allowance of the current step and a budget of
+the steps still to come, they stay below ``T``. The budget counts, stage by
+stage in walk order, the steps above the leaves that are not yet issued, the
+leaves not yet decided at 3 cycles a frozen leaf and 13 or 10 an information
+leaf, 8 cycles until the walk has ended and 4 until the pass has stopped. A
+node decoded whole moves the walk past the leaves and steps it replaces, so its
+allowance must fit their budget, which is what makes the bound hold for every
+tree. The check assumes the lemmas and the step allowances of ``decode.step``
+and adds lemmas that the frozen rows in the windows of ``ht_sclseq`` and the
+class of the node taken are those of the pass's frozen set, which
+``decode.step`` proves. It holds by induction of length 1 with bitwuzla, and
+did not finish in 4 minutes with yices.
+
+``decode64.step`` and ``decode64.pass`` run the same checks at ``N`` = 64.
+The step allowances hold there too. The pass bound did not close in the 240
+seconds of ``make formal``, with bitwuzla at induction length 1 or with yices
+at length 2, and is listed in ``dv/tests/known_issues.txt``.
+
+In the last run of ``make formal`` ``decode.step`` took 29 seconds,
+``decode.pass`` 65, ``decode.reach`` 71 and ``decode64.step`` 26. At full size the bound ``T``
+follows from the same step cycles by the same sum, taken by hand over trees of
+up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
+every pass of the simulations, and ``a_step_bound`` checks the cycles after
+every step.
+
+``candidate.adaptive`` and ``candidate.base`` prove the handoffs of a
+candidate between its passes. ``ht_search_seq`` runs with a decoder that
+accepts a pass while idle and gives its result at any time after it, and with
+free loads, recovery and table builds that answer only work that was started.
+From the launch of its first pass until its last result is taken, a candidate
+spends at most 4 cycles with the adaptive list, a rerun included, and 2
+without, that are neither inside a pass nor spent with its result offered and
+not taken. A result is not taken while retirement is on another job or a
+configuration or bus-error record takes the store port, which the retirement
+share covers. ``candidate.reach`` shows a rerun candidate that uses all 4
+cycles (cycle 10). ``a_handoff_bound`` at the end of ``ht_search_seq`` checks
+the same count in simulation. The three checks take a few seconds each.
+
+In simulation the testbench watchdog ends every test that runs past its
+limit, and every job of the tests that set up the memory for the job bound,
+``bound48`` among them, is held to the job bound of *Houting-SCL interface*
+computed from its own candidates. The bound of ``retire`` also runs as an
 assertion in ``ht_search_ret``, so every simulated record is held to it.
