@@ -7,11 +7,13 @@ module ht_sclline
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic  i_load,
-    input line_t i_line,
-    input logic  i_enable,
+    input logic             i_load,
+    input line_t            i_line,
+    input logic  [PM_W-1:0] i_rerun_offset,
+    input logic             i_enable,
 
-    input logic [STAGE_W-1:0] i_size_log,
+    input logic [MU_W-1:0] i_mu,
+    input logic [PM_W-1:0] i_mag,
 
     input logic                      i_check,
     input logic                      i_check_abort,
@@ -33,7 +35,7 @@ module ht_sclline
   logic [PM_W-1:0] cut_metric;
 
   logic unused;
-  assign unused = ^{i_line, i_size_log, i_pm, i_live};
+  assign unused = ^{i_line, i_rerun_offset, i_mu, i_mag, i_pm, i_live};
 
   logic chk1_valid_r;
   logic chk2_valid_r;
