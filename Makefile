@@ -30,7 +30,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr gates power bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr gates \
+	gates-top gates-top-tools power bler crosscheck clean
 
 all: lint elab test
 
@@ -206,6 +207,72 @@ gates: $(GATES_TAP)
 	@tail -n 3 $(GATES_DIR)/$(GATES_TEST).x.log $(GATES_DIR)/$(GATES_TEST).init.log
 	@grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).x.log && \
 	  grep -q "^GATES PASS" $(GATES_DIR)/$(GATES_TEST).init.log
+
+# gate level of the whole block: top-level tests on the netlist of make synth in Verilator, and
+# the reset from X in Icarus. Verilator takes no cell library, so yosys flattens the cells into
+# plain logic from their Liberty functions; the clock gate and the macros have none and keep
+# their models.
+GATES_TOP_TESTS ?= smoke
+GATES_TOP_DIR := $(BUILD)/gates_top
+GATES_TOP_NETLIST ?= $(BUILD)/syn/results/asap7/ht_top/base/1_2_yosys.v
+GATES_TOP_MODELS := dv/gates/asap7_icg.sv dv/gates/fakeram7_256x32.v dv/gates/fakeram_256x128.v
+ASAP7_WC_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+gates-top-tools:
+	@test -n "$(FLOW_HOME)" || { echo "gates-top FAIL: FLOW_HOME is not set"; exit 1; }
+	@for tool in yosys $(VERILATOR) iverilog vvp; do \
+	  command -v $$tool > /dev/null || { echo "gates-top FAIL: $$tool not found"; exit 1; }; \
+	done
+
+$(GATES_TOP_NETLIST):
+	@echo "gates-top FAIL: no netlist $@, run make synth"; exit 1
+
+$(GATES_TOP_DIR)/ht_top_flat.v: $(GATES_TOP_NETLIST) $(GATES_TOP_MODELS) | gates-top-tools
+	@mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -l $(@D)/flatten.log -p "$(foreach lib,$(ASAP7_WC_LIBS),read_liberty \
+	  -ignore_miss_func $(lib);) read_verilog -sv -lib $(GATES_TOP_MODELS); \
+	  read_verilog $(GATES_TOP_NETLIST); hierarchy -check -top ht_top; flatten; opt_clean -purge; \
+	  stat; write_verilog -noattr $@.tmp" > /dev/null || { tail -20 $(@D)/flatten.log; exit 1; }
+	mv $@.tmp $@
+
+$(GATES_TOP_DIR)/sim/Vht_tb: $(GATES_TOP_DIR)/ht_top_flat.v $(GATES_TOP_MODELS) $(RTL_F) $(REF) $(TB) $(TB_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -DHT_NETLIST -Mdir $(@D) $(filter %_pkg.sv,$(RTL)) $(REF) -f $(TB_F) \
+	  $(GATES_TOP_MODELS) $< --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; echo "gates-top FAIL: verilator build"; exit 1; }
+
+GATES_TOP_RESET = iverilog -g2012 -s ht_top_reset_tb -o $(GATES_TOP_DIR)/reset_x \
+	dv/gates/ht_top_reset_tb.sv dv/gates/fakeram7_256x32.v dv/gates/fakeram_256x128.v \
+	$(GATES_TOP_NETLIST) $(ASAP7_MODELS)
+
+gates-top: vectors $(GATES_TOP_DIR)/sim/Vht_tb | gates-top-tools
+	@status=0; \
+	for test in $(GATES_TOP_TESTS); do \
+	  args=$$(awk -v t=$$test '$$1 == t { $$1 = ""; print }' dv/tests/testlist.txt); \
+	  log=$(GATES_TOP_DIR)/$$test.log; \
+	  if ! grep -q "^$$test\b" dv/tests/testlist.txt; then \
+	    echo "gates-top FAIL: $$test is not in dv/tests/testlist.txt"; status=1; continue; \
+	  fi; \
+	  /usr/bin/time -f "%e s" -o $$log.time $(GATES_TOP_DIR)/sim/Vht_tb +TEST=$$test $$args \
+	    +verilator+rand+reset+2 +verilator+seed+7 > $$log 2>&1; \
+	  if grep -q "^TEST $$test PASS" $$log; then \
+	    echo "gates-top $$test PASS (Verilator, random initial state, $$(cat $$log.time))"; \
+	  else \
+	    tail -5 $$log; echo "gates-top $$test FAIL, see $$log"; status=1; \
+	  fi; \
+	done; \
+	log=$(GATES_TOP_DIR)/reset_x.log; \
+	if $(GATES_TOP_RESET) > $(GATES_TOP_DIR)/iverilog.log 2>&1 && \
+	   /usr/bin/time -f "%e s" -o $$log.time vvp -n $(GATES_TOP_DIR)/reset_x > $$log 2>&1 && \
+	   grep -q "^RESET PASS" $$log; then \
+	  echo "gates-top reset PASS (Icarus, from X, $$(cat $$log.time))"; \
+	else \
+	  tail -20 $(GATES_TOP_DIR)/iverilog.log $$log 2> /dev/null; \
+	  echo "gates-top reset FAIL, see $$log"; status=1; \
+	fi; \
+	exit $$status
 
 # power of the whole netlist of make synth with the toggle counts of one top-level test, dumped
 # from the rtl between its first doorbell and the end of that job

@@ -51,9 +51,12 @@ module ht_tb
   logic axi_bvalid;
   logic axi_bready;
 
+  // the netlist of make synth is the default build and takes no parameters
   ht_top #(
+`ifndef HT_NETLIST
       .CACHE_EN(CACHE_EN),
       .ADAPTIVE_EN(ADAPTIVE_EN)
+`endif
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(tbif.rst_n),

@@ -60,6 +60,8 @@ module ht_tb_cover
 
 endmodule
 
+// the flat netlist has none of these nets
+`ifndef HT_NETLIST
 bind ht_top ht_tb_cover u_tb_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -69,3 +71,4 @@ bind ht_top ht_tb_cover u_tb_cover (
     .i_node_idx  (u_frozen.i_node_idx),
     .i_node_class(u_frozen.o_node_class)
 );
+`endif

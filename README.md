@@ -114,9 +114,19 @@ seconds on 8 cores.
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
 | `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
+| `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
+
+`make gates-top` runs its tests in Verilator, because Icarus needs hours for one
+decode on the 810,000 cells of the full netlist. Verilator has no model of the
+cell library, so Yosys flattens the cells into plain logic from the functions in
+the slow-corner Liberty files. The clock gate (`ICGx1_ASAP7_75t_R`) and the two
+RAM macros have no function there and keep models from `dv/gates`. The test
+build swaps `ht_top` for the netlist with the define `HT_NETLIST`. The reset
+check from X runs in Icarus on the netlist of the flow with the Verilog models
+of the ASAP7 cells, because Verilator has no X state.
 
 The full design has about 810,000 cells before placement, far past the 40,000
 cells up to which a block is laid out whole, so `make pnr` lays out one unit at
