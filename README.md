@@ -119,8 +119,9 @@ seconds on 8 cores.
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
-`make gates-top` runs its tests in Verilator, because Icarus needs hours for one
-decode on the 810,000 cells of the full netlist. Verilator has no model of the
+`make gates-top` runs its tests in Verilator, because Icarus 13 does not compile
+the top-level testbench and the reference model (unpacked structs, `inside` and
+unpacked array parameters are not supported). Verilator has no model of the
 cell library, so Yosys flattens the cells into plain logic from the functions in
 the slow-corner Liberty files. The clock gate (`ICGx1_ASAP7_75t_R`) and the two
 RAM macros have no function there and keep models from `dv/gates`. The test
