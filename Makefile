@@ -237,11 +237,18 @@ $(GATES_TOP_DIR)/ht_top_flat.v: $(GATES_TOP_NETLIST) $(GATES_TOP_MODELS) | gates
 	  stat; write_verilog -noattr $@.tmp" > /dev/null || { tail -20 $(@D)/flatten.log; exit 1; }
 	mv $@.tmp $@
 
+# Verilator takes about 11 GB on the full netlist, so it exits before the C++ compile starts,
+# and the compile runs without optimization to keep each compiler process small.
+GATES_TOP_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-initial unique \
+	--x-assign unique -O2
+
 $(GATES_TOP_DIR)/sim/Vht_tb: $(GATES_TOP_DIR)/ht_top_flat.v $(GATES_TOP_MODELS) $(RTL_F) $(REF) $(TB) $(TB_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -DHT_NETLIST -Mdir $(@D) $(filter %_pkg.sv,$(RTL)) $(REF) -f $(TB_F) \
-	  $(GATES_TOP_MODELS) $< --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	$(VERILATOR) $(GATES_TOP_VFLAGS) -DHT_NETLIST -Mdir $(@D) $(filter %_pkg.sv,$(RTL)) $(REF) \
+	  -f $(TB_F) $(GATES_TOP_MODELS) $< --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; echo "gates-top FAIL: verilator build"; exit 1; }
+	$(MAKE) -C $(@D) -f Vht_tb.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  >> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "gates-top FAIL: C++ build"; exit 1; }
 
 GATES_TOP_RESET = iverilog -g2012 -s ht_top_reset_tb -o $(GATES_TOP_DIR)/reset_x \
 	dv/gates/ht_top_reset_tb.sv dv/gates/fakeram7_256x32.v dv/gates/fakeram_256x128.v \
