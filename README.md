@@ -129,7 +129,7 @@ build swaps `ht_top` for the netlist with the define `HT_NETLIST`. The reset
 check from X runs in Icarus on the netlist of the flow with the Verilog models
 of the ASAP7 cells, because Verilator has no X state. On the full netlist the
 flattening needs about 10 GB of memory and the Verilator build about 11 GB, and
-a run from a clean build directory takes about 35 minutes on 2 cores.
+a run from a clean build directory took about 33 minutes on 2 cores.
 
 The full design has about 810,000 cells before placement, far past the 40,000
 cells up to which a block is laid out whole, so `make pnr` lays out one unit at
