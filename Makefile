@@ -234,7 +234,8 @@ $(GATES_TOP_DIR)/ht_top_flat.v: $(GATES_TOP_NETLIST) $(GATES_TOP_MODELS) | gates
 	TMPDIR=/tmp yosys -q -l $(@D)/flatten.log -p "$(foreach lib,$(ASAP7_WC_LIBS),read_liberty \
 	  -ignore_miss_func $(lib);) read_verilog -sv -lib $(GATES_TOP_MODELS); \
 	  read_verilog $(GATES_TOP_NETLIST); hierarchy -check -top ht_top; flatten; opt_clean -purge; \
-	  stat; write_verilog -noattr $@.tmp" > /dev/null || { tail -20 $(@D)/flatten.log; exit 1; }
+	  stat; write_verilog -noattr $@.tmp" > /dev/null \
+	  || { tail -20 $(@D)/flatten.log; echo "gates-top FAIL: yosys flattening"; exit 1; }
 	mv $@.tmp $@
 
 # Verilator takes about 11 GB on the full netlist, so it exits before the C++ compile starts,
