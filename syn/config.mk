@@ -25,7 +25,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 5 5
+# a 5 um halo stopped ht_ccecache in macro placement (MPL-0006), because its 84 um tall
+# fakeram_256x128 then needs 94 um of a 92 um core; 2 um is also the halo of the PDN macro grid
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # room for the router, since at 45 percent utilization and density 0.55 detailed routing
