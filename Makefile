@@ -30,7 +30,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache
 
-.PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr gates power bler crosscheck clean
+.PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr pnr-table gates power bler crosscheck clean
 
 all: lint elab test
 
@@ -158,8 +158,12 @@ synth:
 
 # layout of one unit, see syn/config.mk
 PNR_TOP ?= ht_bus
+PNR_SIZE ?= full
 pnr:
-	$(MAKE) -C syn pnr TOP=$(PNR_TOP)
+	$(MAKE) -C syn pnr TOP=$(PNR_TOP) PNR_SIZE=$(PNR_SIZE)
+
+pnr-table:
+	$(MAKE) -C syn pnr-table
 
 # gate level: the ht_bus ports of one top-level test, replayed on the synthesized netlist of
 # the laid-out ht_bus. The simulation has no delays, so the netlist before the clock tree is used.

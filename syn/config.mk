@@ -12,7 +12,9 @@ export ADDER_MAP_FILE :=
 
 # the define selects the ICG cell inside the flow's OPENROAD_CLKGATE model
 export VERILOG_DEFINES = -D OPENROAD_CLKGATE
-export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/ht.f))
+HT_PKG ?= $(PROJECT_ROOT)/rtl/ht_pkg.sv
+export VERILOG_FILES = $(HT_PKG) \
+	$(addprefix $(PROJECT_ROOT)/,$(filter-out rtl/ht_pkg.sv,$(shell cat $(PROJECT_ROOT)/rtl/ht.f)))
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 # macros behind ht_ram_sp

@@ -61,41 +61,52 @@ def read_corners(path):
     return fields, slack
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--work", type=Path, required=True)
-    parser.add_argument("--design", required=True)
-    args = parser.parse_args()
+def route_drc_count(path):
+    # one "violation type" line per violation that the router left
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
-    logs = args.work / "logs/asap7" / args.design / "base"
-    reports = args.work / "reports/asap7" / args.design / "base"
+
+def package_size(work):
+    # a reduced layout reads the copy of the package in its work folder
+    path = work / "ht_pkg.sv"
+    if not path.is_file():
+        return "full"
+    values = re.findall(r"^\s*parameter int (LIST|PE|NMAX) = (\d+);", path.read_text(), re.M)
+    if len(values) != 3:
+        raise ReportError(f"{path} has no LIST, PE and NMAX lines")
+    return "reduced (" + ", ".join(f"{name} {value}" for name, value in values) + ")"
+
+
+def check(work, design):
+    logs = work / "logs/asap7" / design / "base"
+    reports = work / "reports/asap7" / design / "base"
+
+    route_path = logs / "5_2_route.json"
+    route = read_json(route_path)
+    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    drc_listed = route_drc_count(reports / "5_route_drc.rpt")
+
+    final_path = logs / "6_report.json"
+    final = read_json(final_path)
+    cells = int(metric(final, "finish__design__instance__count", final_path))
+    stdcells = int(metric(final, "finish__design__instance__count__stdcell", final_path))
+    macros = int(metric(final, "finish__design__instance__count__macros", final_path))
+    area = float(metric(final, "finish__design__instance__area", final_path))
+    utilization = float(metric(final, "finish__design__instance__utilization", final_path))
+
+    finish_path = reports / "6_finish.rpt"
+    if not finish_path.is_file():
+        raise ReportError(f"missing report {finish_path}")
+    finish = finish_path.read_text()
+    flow_setup = flow_count(finish, "setup violation count", finish_path)
+    flow_hold = flow_count(finish, "hold violation count", finish_path)
+
+    fields, slack = read_corners(work / "pnr_corners.txt")
+
     failures = []
-
-    try:
-        route_path = logs / "5_2_route.json"
-        route = read_json(route_path)
-        drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
-
-        final_path = logs / "6_report.json"
-        final = read_json(final_path)
-        cells = int(metric(final, "finish__design__instance__count", final_path))
-        stdcells = int(metric(final, "finish__design__instance__count__stdcell", final_path))
-        macros = int(metric(final, "finish__design__instance__count__macros", final_path))
-        area = float(metric(final, "finish__design__instance__area", final_path))
-
-        finish_path = reports / "6_finish.rpt"
-        if not finish_path.is_file():
-            raise ReportError(f"missing report {finish_path}")
-        finish = finish_path.read_text()
-        flow_setup = flow_count(finish, "setup violation count", finish_path)
-        flow_hold = flow_count(finish, "hold violation count", finish_path)
-
-        fields, slack = read_corners(args.work / "pnr_corners.txt")
-    except (ReportError, ValueError, json.JSONDecodeError) as err:
-        print(f"FAIL: {err}")
-        return 1
-
-    if fields["design"] != args.design:
+    if fields["design"] != design:
         failures.append(f"corner report is for {fields['design']}")
     if not fields["parasitics"].startswith("extracted"):
         failures.append("no extracted parasitics for the corner timing")
@@ -103,26 +114,103 @@ def main():
         failures.append(f"{fields['unrouted_nets']} signal nets without a wire")
     if drc != 0:
         failures.append(f"{drc} router DRC violations")
+    if drc_listed != drc:
+        failures.append(f"5_route_drc.rpt lists {drc_listed} violations, the route metrics {drc}")
     if flow_setup or flow_hold:
         failures.append(f"final report counts {flow_setup} setup and {flow_hold} hold violations")
-    for (check, corner), (value, failing) in sorted(slack.items()):
+    for (check_type, corner), (value, failing) in sorted(slack.items()):
         if value < 0 or failing:
-            failures.append(f"{check} slack {value} ps at {corner}, {failing} failing endpoints")
+            failures.append(f"{check_type} slack {value} ps at {corner}, {failing} failing endpoints")
 
-    print(f"{args.design} layout, {fields['parasitics']} parasitics")
-    print(f"{'logic cells, macros':36s} {fields['cells']}, {macros}")
+    figures = {
+        "size": package_size(work),
+        "fields": fields,
+        "slack": slack,
+        "drc": drc,
+        "cells": cells,
+        "stdcells": stdcells,
+        "macros": macros,
+        "area": area,
+        "utilization": utilization,
+    }
+    return figures, failures
+
+
+def print_unit(design, figures, failures):
+    fields = figures["fields"]
+    print(f"{design} layout, {figures['size']} size, {fields['parasitics']} parasitics")
+    print(f"{'logic cells, macros':36s} {fields['cells']}, {figures['macros']}")
     print(f"{'logic cell area (um2)':36s} {fields['cell_area']}")
-    print(f"{'instances with tap and filler cells':36s} {cells} ({stdcells} standard cells)")
-    print(f"{'instance area (um2)':36s} {area:.1f}")
+    print(f"{'instances with tap and filler cells':36s} {figures['cells']} "
+          f"({figures['stdcells']} standard cells)")
+    print(f"{'instance area (um2)':36s} {figures['area']:.1f}")
+    print(f"{'utilization (%)':36s} {100 * figures['utilization']:.1f}")
     print(f"{'signal nets, unrouted':36s} {fields['signal_nets']}, {fields['unrouted_nets']}")
-    print(f"{'router DRC violations':36s} {drc}")
+    print(f"{'router DRC violations':36s} {figures['drc']}")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
-            value, failing = slack[(check, corner)]
-            print(f"{f'worst {check} slack {corner} (ps)':36s} {value:.1f} ({failing} failing)")
-
+        for check_type in ("setup", "hold"):
+            value, failing = figures["slack"][(check_type, corner)]
+            print(f"{f'worst {check_type} slack {corner} (ps)':36s} {value:.1f} ({failing} failing)")
     for failure in failures:
         print(f"FAIL: {failure}")
+
+
+def print_table(build):
+    # one row for every work folder whose floorplan exists; missing reports fail the row
+    works = sorted({path.parents[4] for path in
+                    build.glob("syn_*/results/asap7/*/base/2_1_floorplan.odb")})
+    heads = ["unit", "size", "cells", "area um2", "util %", "setup WC", "hold WC", "setup BC",
+             "hold BC", "DRC", "result"]
+    rows = []
+    failed = False
+    for work in works:
+        designs = sorted(path.name for path in (work / "results/asap7").glob("*"))
+        if len(designs) != 1:
+            print(f"FAIL: {work} holds {len(designs)} designs")
+            failed = True
+            continue
+        design = designs[0]
+        try:
+            figures, failures = check(work, design)
+        except (ReportError, ValueError, json.JSONDecodeError) as err:
+            try:
+                size = package_size(work)
+            except ReportError:
+                size = "-"
+            rows.append([design, size] + ["-"] * 8 + [f"FAIL: {err}"])
+            failed = True
+            continue
+        failed = failed or bool(failures)
+        slack = figures["slack"]
+        rows.append([design, figures["size"], figures["fields"]["cells"],
+                     figures["fields"]["cell_area"], f"{100 * figures['utilization']:.1f}"]
+                    + [f"{slack[(check_type, corner)][0]:.1f}"
+                       for corner in CORNERS for check_type in ("setup", "hold")]
+                    + [str(figures["drc"]), "FAIL" if failures else "PASS"])
+    widths = [max(len(str(row[i])) for row in rows + [heads]) for i in range(len(heads))]
+    for row in [heads] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+    return 1 if failed or not rows else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", type=Path)
+    parser.add_argument("--design")
+    parser.add_argument("--table", type=Path, help="build folder, one row for each unit laid out")
+    args = parser.parse_args()
+
+    if args.table is not None:
+        return print_table(args.table)
+    if args.work is None or args.design is None:
+        parser.error("--work and --design, or --table")
+
+    try:
+        figures, failures = check(args.work, args.design)
+    except (ReportError, ValueError, json.JSONDecodeError) as err:
+        print(f"FAIL: {err}")
+        return 1
+    print_unit(args.design, figures, failures)
     if failures:
         return 1
     print("PASS")
