@@ -1,6 +1,6 @@
 export PLATFORM = asap7
 
-# make pnr lays out one unit (ht_bus). The full design has about 810,000 cells, far past the
+# make pnr lays out one unit at a time (PNR_TOP). The full design has about 810,000 cells, far past the
 # 40,000 above which the specification allows layout unit by unit.
 TOP ?= ht_top
 export DESIGN_NAME = $(TOP)
@@ -32,7 +32,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# room for the router, since at 45 percent utilization and density 0.55 detailed routing
-# of ht_bus still had 4,688 violations after its second pass
+# utilization and density are not what keeps the router busy. Its first pass on ht_pmsort left
+# 5,108 violations at 30 percent and 0.45 and 6,385 at 50 percent and 0.60, nearly all
+# end-of-line and spacing on M2 and M3, with every pin reached, so the lower values stay.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
