@@ -65,7 +65,8 @@ def route_drc_count(path):
     # one "violation type" line per violation that the router left
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+    lines = path.read_text().splitlines()
+    return sum(1 for line in lines if line.strip().startswith("violation type"))
 
 
 def package_size(work):
@@ -120,7 +121,8 @@ def check(work, design):
         failures.append(f"final report counts {flow_setup} setup and {flow_hold} hold violations")
     for (check_type, corner), (value, failing) in sorted(slack.items()):
         if value < 0 or failing:
-            failures.append(f"{check_type} slack {value} ps at {corner}, {failing} failing endpoints")
+            failures.append(f"{check_type} slack {value} ps at {corner}, "
+                            f"{failing} failing endpoints")
 
     figures = {
         "size": package_size(work),
@@ -150,7 +152,8 @@ def print_unit(design, figures, failures):
     for corner in CORNERS:
         for check_type in ("setup", "hold"):
             value, failing = figures["slack"][(check_type, corner)]
-            print(f"{f'worst {check_type} slack {corner} (ps)':36s} {value:.1f} ({failing} failing)")
+            label = f"worst {check_type} slack {corner} (ps)"
+            print(f"{label:36s} {value:.1f} ({failing} failing)")
     for failure in failures:
         print(f"FAIL: {failure}")
 

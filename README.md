@@ -112,18 +112,62 @@ seconds on 8 cores.
 | `make formal` | SymbiYosys checks of the bus ports, the record path, the retirement bound and the progress bounds of the bus masters (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
-| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
+| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
 | `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
+## Layout
+
 The full design has about 810,000 cells before placement, far past the 40,000
 cells up to which a block is laid out whole, so `make pnr` lays out one unit at
-a time from the same `syn/config.mk` and `syn/constraint.sdc`. `ht_bus` (27,809
-cells with its queue RAM) is the unit laid out so far, because it holds every
-port of the block and a macro, and it has not reached a finished layout (see
-the known issues).
+a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
+`syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
+detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
+agree), and setup and hold slack are not negative at the slow (WC) and fast
+(BC) corners with extracted parasitics. A missing report or line fails it. A
+unit past 40,000 cells is laid out with `PNR_SIZE=reduced`, which reads a copy
+of `rtl/ht_pkg.sv` in the unit's build folder with PE 16 and NMAX 256 (LIST
+stays 8). `ht_frozen` builds its tables from the 512-entry reliability sequence
+and does not elaborate below NMAX 512, so it has no reduced size.
+
+`ht_ccecache` has passed the check. The runs of `ht_bus` and `ht_pmsort` were
+stopped in detailed routing on a machine shared with other work, so their slack
+figures are those of the flow after global route, at the slow corner only. For a
+unit that passed, cells and cell area are those of the final layout without tap
+and filler cells. For the others they are those of `make synth TOP=<unit>` (with
+`PNR_SIZE=reduced` where the size says so). The utilization is that of the
+placed core.
+
+| Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `ht_bus` | full | 28,233 | 4,005 / 351 µm² | 32% | +342.0 ps / not reached | +23.4 ps / not reached | 3,080 at 80% of the first pass, when the system stopped the router for lack of memory (10.8 GB in use) | `make pnr` |
+| `ht_pmsort` | full | 13,240 | 1,641 µm² / none | 30% | +397.3 ps / not reached | +52.6 ps / not reached | 5,108, 1,292 and 1,002 after passes 1 to 3, then stopped | `make pnr PNR_TOP=ht_pmsort` |
+| `ht_ccecache` | full | 8,735 | 1,195 / 1,405 µm² | 31% | +421.7 / +821.5 ps | +93.3 / +24.5 ps | 0 (1,546, 181, 88 and 0 after passes 1 to 4), passed | `make pnr PNR_TOP=ht_ccecache` |
+| `ht_crcsel` | full | 39,914 | 4,678 µm² / none | not run | | | | `make pnr PNR_TOP=ht_crcsel` |
+| `ht_search` | full | 36,487 | 5,287 / 1,405 µm² | not run | | | | `make pnr PNR_TOP=ht_search` |
+| `ht_frozen` | full, no reduced size | 50,000 | 6,485 µm² / none | not run | | | | `make pnr PNR_TOP=ht_frozen` |
+| `ht_ratercv` | reduced (PE 16, NMAX 256) | 45,916 (94,099 at full size) | 5,545 µm² / none | not run | | | | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=reduced` |
+| `ht_sclcore` with its submodules | reduced (PE 16, NMAX 256) | not synthesized | | not run | | | | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
+
+No pin, macro or power-grid fault was found behind the router violations. Pin
+access found access points for every standard-cell pin, for every pin of both
+RAM macros and for every port, with no DRT-0073 message. The power grid has its
+macro grid with a 2 µm halo, global routing had no overflow, and placement
+spread the cells evenly (0.45 to 0.52 of each 5 µm bin of `ht_bus` and
+`ht_pmsort`). The violations are end-of-line keep-out, shorts and end-of-line
+and metal spacing, three quarters of them on M2 and most of the rest on M3, with
+under 4% on M4 and M5 where the ports and macro pins are. They fall with each
+pass (`ht_ccecache` reached none after four), but a pass took about 30 minutes
+on `ht_pmsort` and more than 30 on `ht_bus` here, so the earlier `ht_bus` runs
+were stopped while the router was still working. The utilization does not decide
+it either. The first pass on `ht_pmsort` left 5,108 violations at 30% and
+density 0.45 and 6,385 at 50% and 0.60 in about the same time (`make pnr
+PNR_TOP=ht_pmsort CORE_UTILIZATION=50 PLACE_DENSITY=0.60`). The one fault found
+was the macro halo. At 5 µm it kept the 84 µm tall RAM of `ht_ccecache` out of
+its core (MPL-0006). It is now 2 µm in `syn/config.mk`, and `ht_ccecache` then
+passed.
 
 ## Code construction and py3gpp
 
@@ -170,7 +214,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | flip-flops / clock gates | | 85,026 / 237 | `make synth` |
 | cell area / macro area | | 102,233 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
-| `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished (missed): 1,682 router violations at 90% of the second detailed-routing pass, then stopped; 0 overflow, setup +322.6 ps and hold +23.0 ps after global route | `make pnr` |
+| layout of every unit at both corners | every net routed, no DRC, no negative slack | `ht_ccecache` passed; `ht_bus` and `ht_pmsort` not finished and five units not run (missed), see Layout | `make pnr` |
 | `ht_bus` netlist replay of `target36` in Icarus (28,882 cycles) | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of all 5,358 flops | `make gates` |
 | power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 19.94 / 27.14 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 985.7 / 1,341.7 nJ | `make power` |
@@ -220,6 +264,6 @@ Failing tests run in `make test` and are listed with their reasons in
 | The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
 | Mean depth at abort on noise is 62.6 to 71.8% at the BLER operating points and 65.5% / 73.2% on the noise-only job with the default lines (`abort_depth`, `ref.abort_depth`, `make bler`), against under 40% | at the 1% BLER operating points a noise candidate builds up about the same best metric as a decodable DCI, so no default line meets the depth target within the 0.2 dB BLER allowance; lines for a higher SNR do (`abort_depth_lines`) |
 | Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
-| `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing: the first, at 45% utilization and density 0.55, to free the shared machine, with 4,688 violations after its second pass, and the second, at 30% and 0.45 (the committed `syn/config.mk`), when its session ended, with 1,682 violations at 90% of its second pass (its first pass took 40 minutes); no other unit has been laid out |
+| `make pnr` has completed the layout of `ht_ccecache` only, and the requirements ask for every unit in a release | the runs of `ht_bus` and `ht_pmsort` were stopped in detailed routing while their violations were still falling, and `ht_crcsel`, `ht_search`, `ht_frozen`, `ht_ratercv` and `ht_sclcore` have not been run (see Layout); `ht_frozen` (50,000 cells) has no reduced size, because its tables do not elaborate below NMAX 512 |
 | The formal job bound covers retirement and the progress of the read and write masters, not decoding, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, given lemmas (`rdm.beats`) that did not close within the target's time limit, and the request bound follows from it by hand; decoding is left to the testbench watchdog and the job-bound check of the tests; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
