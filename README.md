@@ -113,7 +113,7 @@ seconds on 8 cores.
 | `make formal` | SymbiYosys checks of the bus ports, the record path, the retirement bound, the progress bounds of the bus masters and the decoding bound (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
-| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`) through the stock flow at both corners, and a check of its reports, outside CI |
+| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
 | `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
 | `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
@@ -132,12 +132,56 @@ of the ASAP7 cells, because Verilator has no X state. On the full netlist the
 flattening needs about 10 GB of memory and the Verilator build about 11 GB, and
 a run from a clean build directory took about 33 minutes on 2 cores.
 
+## Layout
+
 The full design has about 810,000 cells before placement, far past the 40,000
 cells up to which a block is laid out whole, so `make pnr` lays out one unit at
-a time from the same `syn/config.mk` and `syn/constraint.sdc`. `ht_bus` (27,809
-cells with its queue RAM) is the unit laid out so far, because it holds every
-port of the block and a macro, and it has not reached a finished layout (see
-the known issues).
+a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
+`syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
+detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
+agree), and setup and hold slack are not negative at the slow (WC) and fast
+(BC) corners with extracted parasitics. A missing report or line fails it. A
+unit past 40,000 cells is laid out with `PNR_SIZE=reduced`, which reads a copy
+of `rtl/ht_pkg.sv` in the unit's build folder with PE 16 and NMAX 256 (LIST
+stays 8). `ht_frozen` builds its tables from the 512-entry reliability sequence
+and does not elaborate below NMAX 512, so it has no reduced size.
+
+`ht_ccecache` has passed the check. The runs of `ht_bus` and `ht_pmsort` were
+stopped in detailed routing on a machine shared with other work, so their slack
+figures are those of the flow after global route, at the slow corner only. For a
+unit that passed, cells and cell area are those of the final layout without tap
+and filler cells. For the others they are those of `make synth TOP=<unit>` (with
+`PNR_SIZE=reduced` where the size says so). The utilization is that of the
+placed core.
+
+| Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `ht_bus` | full | 28,233 | 4,005 / 351 µm² | 32% | +342.0 ps / not reached | +23.4 ps / not reached | 3,080 at 80% of the first pass, when the system stopped the router for lack of memory (10.8 GB in use) | `make pnr` |
+| `ht_pmsort` | full | 13,240 | 1,641 µm² / none | 30% | +397.3 ps / not reached | +52.6 ps / not reached | 5,108, 1,292 and 1,002 after passes 1 to 3, then stopped | `make pnr PNR_TOP=ht_pmsort` |
+| `ht_ccecache` | full | 8,735 | 1,195 / 1,405 µm² | 31% | +421.7 / +821.5 ps | +93.3 / +24.5 ps | 0 (1,546, 181, 88 and 0 after passes 1 to 4), passed | `make pnr PNR_TOP=ht_ccecache` |
+| `ht_crcsel` | full | 39,914 | 4,678 µm² / none | not run | | | | `make pnr PNR_TOP=ht_crcsel` |
+| `ht_search` | full | 36,487 | 5,287 / 1,405 µm² | not run | | | | `make pnr PNR_TOP=ht_search` |
+| `ht_frozen` | full, no reduced size | 50,000 | 6,485 µm² / none | not run | | | | `make pnr PNR_TOP=ht_frozen` |
+| `ht_ratercv` | reduced (PE 16, NMAX 256) | 45,916 (94,099 at full size) | 5,545 µm² / none | not run | | | | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=reduced` |
+| `ht_sclcore` with its submodules | reduced (PE 16, NMAX 256) | not synthesized | | not run | | | | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
+
+No pin, macro or power-grid fault was found behind the router violations. Pin
+access found access points for every standard-cell pin, for every pin of both
+RAM macros and for every port, with no DRT-0073 message. The power grid has its
+macro grid with a 2 µm halo, global routing had no overflow, and placement
+spread the cells evenly (0.45 to 0.52 of each 5 µm bin of `ht_bus` and
+`ht_pmsort`). The violations are end-of-line keep-out, shorts and end-of-line
+and metal spacing, three quarters of them on M2 and most of the rest on M3, with
+under 4% on M4 and M5 where the ports and macro pins are. They fall with each
+pass (`ht_ccecache` reached none after four), but a pass took about 30 minutes
+on `ht_pmsort` and more than 30 on `ht_bus` here, so the earlier `ht_bus` runs
+were stopped while the router was still working. The utilization does not decide
+it either. The first pass on `ht_pmsort` left 5,108 violations at 30% and
+density 0.45 and 6,385 at 50% and 0.60 in about the same time (`make pnr
+PNR_TOP=ht_pmsort CORE_UTILIZATION=50 PLACE_DENSITY=0.60`). The one fault found
+was the macro halo. At 5 µm it kept the 84 µm tall RAM of `ht_ccecache` out of
+its core (MPL-0006). It is now 2 µm in `syn/config.mk`, and `ht_ccecache` then
+passed.
 
 ## Code construction and py3gpp
 
@@ -159,17 +203,17 @@ and the wording of the clauses is followed.
 
 Each figure names the make target that measured it. Tests run on the default
 build (`default.*`) and on the build without cache and adaptive list
-(`base.*`).
+(`base.*`), with the default line words unless a row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| cycles of the 36-candidate job with the default lines, default / base build | at most 22,000 | 28,424 (missed) / 18,858 | `make test` (`target36`) |
-| cycles of the same job with line words for its SNR, default / base build | at most 22,000 | 13,054 / 11,287 | `make test` (`target36_lines`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 16.79% / 17.39% | `make test` (`enable_fraction`) |
-| mean depth at abort on the noise-only job (sigma 1.0), default lines, default / base build | under 40% of the information bits | 65.5% / 73.2% (missed) | `make test` (`abort_depth`) |
-| mean depth at abort on the noise-only job at the SNR of the 36-candidate job, its line words, default / base build | under 40% | 43.0% (missed) / 36.8% | `make test` (`abort_depth_lines`) |
-| noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth_lines`) |
+| cycles of the 36-candidate job, default / base build | at most 22,000 | 8,858 / 8,063 | `make test` (`target36`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 17.89% / 18.56% | `make test` (`enable_fraction`) |
+| mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
+| mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
+| noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
 | CCEs fetched for the 36-candidate job, with / without cache | each CCE once with the cache | 42 / 124 | `make test` (`cce_fetch_count`) |
+| cycles of the 48-candidate bound job against the job bound, default / base build | within the bound | 60,166 of 479,641 / 38,592 of 362,921 | `make test` (`bound48`) |
 | Es/N0 gap to floating-point CA-SCL at 1% BLER, A = 40 at level 4, adaptive list / list 8 alone, with the line words in force at each Es/N0 | at most 0.2 dB | 0.150 / 0.111 dB | `make bler` |
 | Es/N0 gap to floating-point CA-SCL at 1% BLER, A = 60 at level 8, adaptive list / list 8 alone, same | at most 0.2 dB | 0.089 / 0.081 dB | `make bler` |
 | frames for a one-bit-neighbour RNTI reported found, A = 40 at level 4 / A = 60 at level 8 | not above the floating-point decoder | 11 / 0 of 12,500 (floating point 136 / 9) | `make bler` |
@@ -178,65 +222,56 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.0% | `make coverage` |
-| formal checks | every check passes | the pass bound at N = 64 `decode64.pass` is undecided, every other check passes | `make formal` |
-| mutants killed or proved equivalent, rows M01 to M30 | every row but at most two waivers | 23 killed (M27 by an eqy search), 5 proved by eqy, 2 waived | `make mutants` |
-| mutants killed or proved equivalent, rows M31 to M40 (node decoders and adaptive list), M35 left the table when its line was rewritten | every row | 7 killed, 2 proved by eqy | `make mutants` |
-| cells, full design before placement | | 811,630 | `make synth` |
-| flip-flops / clock gates | | 85,026 / 237 | `make synth` |
-| cell area / macro area | | 102,233 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +391 / +899 / +840 ps, no failing endpoint | `make synth` |
-| `ht_bus` layout at both corners | every net routed, no DRC, no negative slack | not finished (missed): 1,682 router violations at 90% of the second detailed-routing pass, then stopped; 0 overflow, setup +322.6 ps and hold +23.0 ps after global route | `make pnr` |
-| `ht_bus` netlist replay of `target36` in Icarus (28,882 cycles) | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of all 5,358 flops | `make gates` |
-| power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 19.94 / 27.14 mW | `make power` |
-| energy of that job, slow / fast corner | reported, not targeted | 985.7 / 1,341.7 nJ | `make power` |
-| power and energy of the same job with its line words (13,054 cycles), slow / fast corner | reported, not targeted | 20.48 / 28.01 mW, 464.9 / 635.9 nJ | `make power POWER_TEST=target36_lines` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| formal checks | every check passes | 29 of 30 pass (15 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, is undecided | `make formal` |
+| mutants killed or proved equivalent | every row but at most two waivers | MUTANT_FIGURE | `make mutants` |
+| cells, full design before placement | | 808,714 | `make synth` |
+| flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
+| cell area / macro area | | 101,797 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +387 / +884 / +845 ps, no failing endpoint | `make synth` |
+| worst setup slack of the units that the metric line changed, alone, register to register / from inputs / to outputs: `ht_sclline` (3,969 cells), `ht_sclsum` (9,272), `ht_ratercv` (94,787) | no negative slack | +661 / +241 / +552 ps; +767 / +316 / +1,119 ps; +947 / +667 / +831 ps | `make synth TOP=...` |
+| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes | `make gates-top` |
+| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met | `make gates-top` |
+| `ht_bus` netlist replay of `target36` in Icarus (28,882 cycles) | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
+| power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 20.00 / 27.27 mW | `make power` |
+| energy of that job, slow / fast corner | reported, not targeted | 988.8 / 1,347.8 nJ | `make power` |
+
+The layout figures of `make pnr` are in the table of the Layout section.
 
 The BLER figures come from the bit-exact reference model on 10,000 frames per
 Es/N0 step, five steps per point. The test suite shows that the model and the
-RTL agree record for record on the same LLRs. The line words of
-`target36_lines` and `abort_depth_lines` are those software would write at that
-SNR (sigma 0.5 per coded bit, LLR scale 8): level 1 is left open and levels 2
-to 16 have flat lines of 64, 224, 384 and 512. `python3 dv/bler/bler.py --point
-0.5 8 --lines ...` shows that they lose no DCI at that SNR or 1 dB below it.
-The enable fraction counts 85,026 flops, the figure of the `make synth` run
-above, in which the flops behind all 237 clock gates equal their `FLOPS`
-values (72,890 flops). That run still had 64 rows in the compare table of
-`ht_search_ret`. The table now has 48 rows, its gate counts 2,352 flops and
-the gates 72,106, so the 784 flops removed are counted as ungated flops that
-are always enabled until the total is taken from a new full synthesis.
+RTL agree record for record on the same LLRs. The default line words and the
+low-SNR words of `doc/interface.rst` were chosen by `dv/bler/line_study.py`,
+which replays every candidate word on check-point traces of the model taken
+with open lines.
 
-The worst path of that run starts at the parent-select outputs of `ht_crcsel`
-and ends in the partial-sum registers of `ht_scllane`, and most of its delay is
-buffering of that fanout. The run read the RTL before the counters of the bus
-read master, the CCE cache and the job queue were given their reset and before
-the register renames and named widths, which change no logic otherwise.
+The full-design figures of `make synth`, `make gates-top` and `make power` come
+from the RTL just before the metric line changed to frozen-leaf magnitudes
+(the retirement compare table already at 48 rows). The power activity is that
+of the 36-candidate job under that RTL, whose default words never ended a pass
+(28,424 cycles). The change adds 228 flops (14 of them gated), counted from a
+Yosys elaboration of the two versions. The enable fraction counts 85,254 flops:
+the 85,026 of the synthesis before the compare table was cut to 48 rows plus
+those 228, so the 784 flops removed from the table are counted as ungated flops
+that are always enabled. The three changed units were synthesized alone after
+the change and meet the clock.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
-only and there is no clock tree, which understates switching power. The activity
-is a SAIF of the RTL simulation from the doorbell to the end of the job, mapped
-onto the netlist by register name. It sets every flop clock pin, every
-clock-gate output and 84,193 of the 85,026 flop outputs, and OpenSTA propagates
-the rest. That netlist still had the compare table of `ht_search_ret` as 64
-rows, whose 784 unused flops have no activity from the file.
-
-`ht_search_ret` alone, synthesized with its 48-row compare table, has 19,735
-cells, 3,118 flops and 2,844 µm² of cells, against 24,589 cells, 3,902 flops
-and 3,432 µm² with 64 rows. Its worst slack is +1,129 ps register to register
-and +496 ps from inputs and to outputs, and the flops behind its table gate
-equal the 2,352 of `FLOPS` (`make synth TOP=ht_search_ret`).
+only and there is no clock tree, which understates switching power. The
+activity is a SAIF of the RTL simulation from the doorbell to the end of the
+job, mapped onto the netlist by register name. It sets the clock pins of all
+84,242 flops and the outputs of 84,193 of them, and OpenSTA propagates the
+rest.
 
 ## Known issues
 
 Failing tests run in `make test` and are listed with their reasons in
-`dv/tests/known_issues.txt`.
+`dv/tests/known_issues.txt`. Formal checks that do not close are listed there
+too and reported by `make formal` without failing it.
 
 | Issue | Reason |
 |---|---|
-| The 36-candidate job takes 28,424 cycles in the default build with the default lines, against 22,000 (`default.target36`) | the default lines never end a pass, so every noise candidate runs a list-2 pass to its CRC abort and then a list-8 rerun; with line words for its SNR the job takes 13,054 cycles |
-| Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 56.2% with the adaptive list and 47.5% at list size 8 with the default words (`make bler`), against under 40% | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before the CRC bits, and a line that ends its noise passes earlier loses level-1 DCIs at that SNR |
-| `make bler` and `ref.abort_depth` fail their check of `LINE_DEFAULTS` | the package still holds 0xFFFF0000 for every line word; with the defaults of `doc/interface.rst` the model measures 9.3% / 17.2% on the noise-only job, every level under 40% |
-| Mean depth at abort is 43.0% in the default build with the line words of the job (`default.abort_depth_lines`) | no line keeps the level-1 DCIs at that SNR and shortens their noise passes, and each level-1 noise candidate runs two passes to its CRC abort |
-| `make pnr` has not completed a layout, which the requirements ask of a release | two runs of `ht_bus` were stopped in detailed routing: the first, at 45% utilization and density 0.55, to free the shared machine, with 4,688 violations after its second pass, and the second, at 30% and 0.45 (the committed `syn/config.mk`), when its session ended, with 1,682 violations at 90% of its second pass (its first pass took 40 minutes); no other unit has been laid out |
-| The formal job bound is proved share by share, and the burst and order properties of the masters are checked to a bounded depth | the read-master bound is proved chunk by chunk, and the request bound follows from it by hand; the decoding pass bound is proved at N = 32, did not close at N = 64 within the time limit (`decode64.pass`), and is taken by hand from the same step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
-| The full-design figures of `make synth` and `make power`, and the flop count of the enable fraction, come from the RTL before the compare table of `ht_search_ret` was reduced to 48 rows | the change was checked by a synthesis of `ht_search_ret` alone; a full run was started after it and stopped before it finished |
+| Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
+| `make pnr` has completed the layout of `ht_ccecache` only, and the requirements ask for every unit in a release | the runs of `ht_bus` and `ht_pmsort` were stopped in detailed routing while their violations were still falling (a pass takes about 30 minutes here, and the `ht_bus` router was stopped by the system for lack of memory), and `ht_crcsel`, `ht_search`, `ht_frozen`, `ht_ratercv` and `ht_sclcore` have not been run (see Layout); `ht_frozen` (50,000 cells) has no reduced size, because its tables do not elaborate below NMAX 512 |
+| The formal job bound is proved share by share at reduced sizes; the decoding pass bound did not close at N = 64, and the burst and order properties of the masters are checked to a bounded depth | `decode64.pass` timed out at the 240 s limit of `make formal`; the pass bound is proved at N = 32 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
+| The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and was not run after the change; the three changed units were synthesized alone and meet the clock |
