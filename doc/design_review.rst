@@ -79,11 +79,10 @@ Plan review
      - target missed
      - A metric line ends a pass when the best metric crosses it, checked at
        the end of every leaf and of every node decoded whole.
-     - ``unit.sclcore``, ``ref.line``, ``noise_line``, ``abort_depth_lines``.
-       The default lines of the package never end a pass (row 21), so
-       ``abort_depth`` on both builds, ``ref.abort_depth`` and the depth
-       figure of ``make bler`` miss the target, and ``abort_depth_lines``
-       misses it on the default build. These misses are known issues.
+     - ``unit.sclcore``, ``ref.line``, ``noise_line``, ``line_end``,
+       ``abort_depth``, ``abort_depth36``, ``make bler``. Row 21 replaced the
+       first form of the line. Level 1 still misses the target at the SNR of
+       the 36-candidate job (``abort_depth36``), a known issue.
    * - 8
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
@@ -234,13 +233,14 @@ running design, its tests and its synthesis results.
        build runs a list-2 pass to its CRC abort and then a list-8 rerun, so
        the adaptive build is slower than the build without it.
      - target missed
-     - Software writes line words for the SNR of the CORESET. The package
-       defaults stay open, because at the 1% BLER operating points no line
-       separates noise from a DCI within the 0.2 dB allowance.
-     - ``target36``, ``target36_lines``, ``abort_depth``,
-       ``abort_depth_lines``, ``make bler``. ``target36`` and
-       ``abort_depth_lines`` on the default build and ``abort_depth`` on both
-       builds are known issues.
+     - The line now rises with the LLR magnitudes of the frozen leaves and
+       starts at an offset times the channel magnitude of the candidate, and a
+       rerun test of its own decides the list-8 pass. The package defaults end
+       passes at every list size and level, and software writes the low-SNR
+       words of the interface specification below each level's threshold.
+     - ``target36``, ``enable_fraction``, ``abort_depth``, ``abort_depth36``,
+       ``rerun_found``, ``line_low_snr``, ``make bler``. Level 1 of
+       ``abort_depth36`` is a known issue.
 
 Metric line review
 ------------------
@@ -274,10 +274,9 @@ simulation was run for this review.
      - A first write to a line word starts from the ``LINE_DEFAULTS`` entry of
        its list size and level, so bytes with a clear strobe keep the default
        and a write with no strobe changes only the written flag.
-     - The planned test of default words after reset and written words on the
-       next job, extended with a write with no strobe, a slope-byte write and
-       an offset-half write to words never written, records checked against
-       the model (to be added as ``line_strobes``)
+     - ``line_reset_words``, which also writes with no strobe, a slope byte
+       and an offset half to words never written, records checked against the
+       model
    * - 23
      - A list-2 pass that crosses the line at its last check reads two ways.
        Level 1, A = 60 (N = 128, shortening, last node the rate-0 node of
@@ -295,9 +294,10 @@ simulation was run for this review.
        to a pass that reaches the end at or below the line and to a CRC
        abort. The abort flag and ``STAT_ABORTS`` say ended on the CRC or the
        metric line, without early.
-     - ``ref.line`` with the case above, and a new top-level test
-       ``line_last`` (level-1 noise candidates with A = 60 and a list-2 word
-       with Or above O, on a seed where the model crosses at the last node)
+     - No test yet. A top-level test of the case above (level-1 noise
+       candidates with A = 60 and a list-2 word with Or above O, on a seed
+       where the model crosses at the last node) is still to be written, and
+       the gap is a known issue.
    * - 24
      - The new word format reinterprets every line word that the tests and the
        register header write. ``node_mix`` writes offset 24 and slope 288 at
@@ -315,7 +315,13 @@ simulation was run for this review.
        offset, rerun offset and slope and gives the default of every word.
        The known issues and rows 7 and 21, which rest on open defaults, are
        measured and written again.
-     - The tests named, ``dv/vectors/test_regs_header.py``
+     - ``node_mix``, ``line_words``, ``noise_line``, ``line_low_snr`` and
+       ``queue_depths`` with words of the new form, taken from the table of
+       the interface specification where they stand for software,
+       ``dv/vectors/test_regs_header.py``. ``target36_lines`` and
+       ``abort_depth_lines`` were retired, because software writes no word at
+       their SNR and ``target36`` and ``abort_depth36`` run the same job with
+       the defaults.
    * - 25
      - The interface says that the defaults keep every DCI of a level from its
        threshold up, and also that each word may lose a tenth of the block
@@ -326,8 +332,7 @@ simulation was run for this review.
      - documentation
      - The claim is stated as measured, with the payload sizes, the Es/N0
        range, the loss allowance and the make target that measured it.
-     - The planned test of a DCI at the lowest SNR of the words table that is
-       not ended, ``make bler``
+     - ``line_low_snr``, ``make bler``
    * - 26
      - The interface says the line rises by S times the LLR magnitude of each
        frozen leaf or node. For a repetition node of size 2 with LLRs 9 and -5
