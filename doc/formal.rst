@@ -257,9 +257,11 @@ given the lemmas of ``decode.step``. The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
-state, and no run finished in runs of up to 400 seconds. The whole target took
-given in the results table of the README, of which ``decode64.pass`` takes
-its full 240 seconds.
+state, and no run finished in runs of up to 400 seconds. Every check has a
+limit of 240 seconds, except ``wrm.record`` and the other write-master bound
+checks (480) and ``decode.pass``, ``decode.reach`` and ``decode64.pass`` (600).
+Those three take about two minutes alone and more than four beside the
+simulation builds of CI, so they have the longer limit and start first.
 
 Structure
 ---------
@@ -654,12 +656,13 @@ class of the node taken are those of the pass's frozen set, which
 did not finish in 4 minutes with yices.
 
 ``decode64.step`` and ``decode64.pass`` run the same checks at ``N`` = 64.
-The step allowances hold there too. The pass bound did not close in the 240
+The step allowances hold there too. The pass bound did not close in the 600
 seconds of ``make formal``, with bitwuzla at induction length 1 or with yices
 at length 2, and is listed in ``dv/tests/known_issues.txt``.
 
-In the last run of ``make formal`` ``decode.step`` took 29 seconds,
-``decode.pass`` 65, ``decode.reach`` 71 and ``decode64.step`` 26. At full size the bound ``T``
+In a run of ``make formal`` with three jobs beside two simulation builds,
+``decode.step`` took 41 seconds,
+``decode.pass`` 107, ``decode.reach`` 123 and ``decode64.step`` 43. At full size the bound ``T``
 follows from the same step cycles by the same sum, taken by hand over trees of
 up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
 every pass of the simulations, and ``a_step_bound`` checks the cycles after

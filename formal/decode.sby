@@ -10,7 +10,9 @@ pass: mode prove
 pass: depth 1
 reach: mode cover
 reach: depth 40
-timeout 240
+step: timeout 240
+pass: timeout 600
+reach: timeout 600
 
 [engines]
 step: smtbmc yices

@@ -38,6 +38,10 @@ PACKAGES = {
 
 # name, sby file, task, package
 PROOFS = [
+    # the longest runs first, so that they start before the machine fills
+    ("decode.pass", "decode.sby", "pass", "decode"),
+    ("decode.reach", "decode.sby", "reach", "decode"),
+    ("decode64.pass", "decode.sby", "pass", "decode64"),
     ("rdm.owed", "rdm_bound.sby", "owed", "full"),
     ("rdm.slots", "rdm_bound.sby", "slots", "full"),
     ("rdm.beats", "rdm_bound.sby", "beats", "full"),
@@ -61,9 +65,6 @@ PROOFS = [
     ("candidate.base", "candidate.sby", "base", "small"),
     ("candidate.reach", "candidate.sby", "reach", "small"),
     ("decode.step", "decode.sby", "step", "decode"),
-    ("decode.pass", "decode.sby", "pass", "decode"),
-    ("decode.reach", "decode.sby", "reach", "decode"),
-    ("decode64.pass", "decode.sby", "pass", "decode64"),
     ("decode64.step", "decode.sby", "step", "decode64"),
 ]
 
@@ -170,7 +171,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve()
