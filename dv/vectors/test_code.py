@@ -365,6 +365,10 @@ def read_vectors(path):
         elif words[0] == "line":
             assert len(words) == 3 and 0 <= int(words[1]) < 10 and len(words[2]) == 8
             jobs[-1].setdefault("lines", {})[int(words[1])] = int(words[2], 16)
+        elif words[0] == "lines":
+            # the testbench takes the words of the interface table for the job's Es/N0
+            assert words == ["lines", "table"] and jobs[-1]["noise"] is not None
+            jobs[-1]["table_lines"] = True
         else:
             assert words == ["end"]
             assert jobs[-1]["noise"] is not None and 1 <= len(jobs[-1]["cands"]) <= 48
