@@ -100,8 +100,9 @@ synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage and
 mutants side by side. Each stage writes its log to `build/ci`, and the logs are
-printed at the end. A run on a clean clone with an empty `HOME` took 1,591
-seconds on 8 cores.
+printed at the end. A run on a clean clone with an empty `HOME` took 1,840
+seconds on 8 cores. The longest stage is the mutants, three of which hang their
+test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
 |---|---|
@@ -222,9 +223,9 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.1%, every cover point hit | `make coverage` |
 | formal checks | every check passes | 29 of 30 pass (15 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, is undecided | `make formal` |
-| mutants killed or proved equivalent | every row but at most two waivers | MUTANT_FIGURE | `make mutants` |
+| mutants killed or proved equivalent | every row but at most two waivers | 39 rows: 30 killed (M27 by an eqy search), 7 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 808,714 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
 | cell area / macro area | | 101,797 µm² / 3,160 µm² | `make synth` |
@@ -273,5 +274,5 @@ too and reported by `make formal` without failing it.
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | `make pnr` has completed the layout of `ht_ccecache` only, and the requirements ask for every unit in a release | the runs of `ht_bus` and `ht_pmsort` were stopped in detailed routing while their violations were still falling (a pass takes about 30 minutes here, and the `ht_bus` router was stopped by the system for lack of memory), and `ht_crcsel`, `ht_search`, `ht_frozen`, `ht_ratercv` and `ht_sclcore` have not been run (see Layout); `ht_frozen` (50,000 cells) has no reduced size, because its tables do not elaborate below NMAX 512 |
-| The formal job bound is proved share by share at reduced sizes; the decoding pass bound did not close at N = 64, and the burst and order properties of the masters are checked to a bounded depth | `decode64.pass` timed out at the 240 s limit of `make formal`; the pass bound is proved at N = 32 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
+| The formal job bound is proved share by share at reduced sizes; the decoding pass bound did not close at N = 64, and the burst and order properties of the masters are checked to a bounded depth | `decode64.pass` timed out at the 600 s limit of `make formal`; the pass bound is proved at N = 32 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and was not run after the change; the three changed units were synthesized alone and meet the clock |
