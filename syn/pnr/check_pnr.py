@@ -69,15 +69,20 @@ def route_drc_count(path):
     return sum(1 for line in lines if line.strip().startswith("violation type"))
 
 
-def package_size(work):
-    # a reduced layout reads the copy of the package in its work folder
+def package_size(work, design):
+    # a layout at a reduced size reads the copy of the package in its work folder, which make
+    # names syn_<unit>_<size>
     path = work / "ht_pkg.sv"
     if not path.is_file():
         return "full"
+    prefix = f"syn_{design}_"
+    if not work.name.startswith(prefix):
+        raise ReportError(f"{work} holds a package copy but its name gives no size")
     values = re.findall(r"^\s*parameter int (LIST|PE|NMAX) = (\d+);", path.read_text(), re.M)
     if len(values) != 3:
         raise ReportError(f"{path} has no LIST, PE and NMAX lines")
-    return "reduced (" + ", ".join(f"{name} {value}" for name, value in values) + ")"
+    sizes = ", ".join(f"{name} {value}" for name, value in values)
+    return f"{work.name[len(prefix):]} ({sizes})"
 
 
 def check(work, design):
@@ -125,7 +130,7 @@ def check(work, design):
                             f"{failing} failing endpoints")
 
     figures = {
-        "size": package_size(work),
+        "size": package_size(work, design),
         "fields": fields,
         "slack": slack,
         "drc": drc,
@@ -177,7 +182,7 @@ def print_table(build):
             figures, failures = check(work, design)
         except (ReportError, ValueError, json.JSONDecodeError) as err:
             try:
-                size = package_size(work)
+                size = package_size(work, design)
             except ReportError:
                 size = "-"
             rows.append([design, size] + ["-"] * 8 + [f"FAIL: {err}"])

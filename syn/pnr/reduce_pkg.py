@@ -9,10 +9,16 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # LIST stays at 8, so the sort, the CRC checks and the path lanes keep their widths. ht_frozen
 # takes the positions below NMAX from the 512-entry reliability sequence, in sequence order.
+# NMAX 128 is the smallest size that still takes a level-1 code (N = 128 for every K from 36 at
+# E = 108), and PE 8 keeps the 16 bank rows of the reduced size.
 SIZES = {
     "reduced": [
         ("parameter int PE = 64;", "parameter int PE = 16;"),
         ("parameter int NMAX = 512;", "parameter int NMAX = 256;"),
+    ],
+    "small": [
+        ("parameter int PE = 64;", "parameter int PE = 8;"),
+        ("parameter int NMAX = 512;", "parameter int NMAX = 128;"),
     ],
 }
 
