@@ -79,6 +79,36 @@ module ht_ratercv
     return LANES / size_runs(size);
   endfunction
 
+  // address bits that equal another one, or a constant, for every group. Synthesis keeps one flop
+  // of each set, and the count depends on NMAX.
+  function automatic int repeated_block_bits();
+    logic [RUNS*SUB_BLOCK_W-1:0][GROUPS-1:0] kept;
+    int kept_count;
+    int repeated;
+    kept_count = 0;
+    repeated   = 0;
+    for (int s = 0; s < SIZES; s++) begin
+      for (int r = 0; r < size_runs(s); r++) begin
+        for (int b = 0; b < SUB_BLOCK_W; b++) begin
+          logic [GROUPS-1:0] column;
+          logic found;
+          for (int g = 0; g < GROUPS; g++) begin
+            column[g] = ht_tables_pkg::SUBBLOCK_PATTERN[(g*size_runs(s)+r)%SUB_BLOCKS][b];
+          end
+          found = (column == '0) || (column == '1);
+          for (int i = 0; i < kept_count; i++) found = found || (kept[i] == column);
+          if (found) begin
+            repeated++;
+          end else begin
+            kept[kept_count] = column;
+            kept_count++;
+          end
+        end
+      end
+    end
+    return repeated;
+  endfunction
+
   function automatic logic [LLR_W-1:0] sat_add(input logic [LLR_W-1:0] a,
                                                input logic [LLR_W-1:0] b);
     logic signed [LLR_W:0] sum;
@@ -245,8 +275,9 @@ module ht_ratercv
     end
   end
 
-  // recovery datapath, clocked only while a candidate runs. Synthesis removes 116 of these flops,
-  // the repeated upper bits of the LLR stages and constant bits of the sub-block addresses.
+  // recovery datapath, clocked only while a candidate runs. Synthesis removes 96 of these flops,
+  // the repeated upper bits of the LLR stages, and the repeated sub-block address bits of both
+  // address stages.
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -269,7 +300,7 @@ module ht_ratercv
             d_old_r,
             d_block_r
           }
-      ) - 116)
+      ) - 96 - 2 * repeated_block_bits())
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
