@@ -28,7 +28,13 @@ PARAMS_base := -GCACHE_EN=0 -GADAPTIVE_EN=0
 # are repeated in dv/mutants/run_mutants.py).
 VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
 	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
-UNITS := frozen pmsort sclnode sclcore ccecache
+UNITS := frozen pmsort sclnode sclcore ccecache ratercv
+
+# units that layout takes at the small package size (syn/pnr/reduce_pkg.py) are also tested there
+SMALL := $(BUILD)/pkg_small
+SMALL_UNITS := frozen ratercv
+SMALL_TABLES := $(BUILD)/vectors/tables_small.txt
+SMALL_BUILDS := $(foreach u,$(SMALL_UNITS),$(BUILD)/unit_$(u)_small/Vtb)
 
 .PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr pnr-table \
 	gates gates-top gates-top-tools power bler crosscheck clean
@@ -51,7 +57,14 @@ $(TABLES): dv/vectors/dump_tables.py dv/vectors/ht_code.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/vectors/dump_tables.py $@
 
-vectors: $(VECTORS) $(TABLES)
+$(SMALL)/ht_pkg.sv: rtl/ht_pkg.sv $(RTL_F) syn/pnr/reduce_pkg.py
+	$(PYTHON) syn/pnr/reduce_pkg.py --size small --out $@ --files $(SMALL)/ht.f
+
+$(SMALL_TABLES): dv/vectors/dump_tables.py dv/vectors/ht_code.py $(SMALL)/ht_pkg.sv
+	@mkdir -p $(@D)
+	$(PYTHON) dv/vectors/dump_tables.py $@ --package $(SMALL)/ht_pkg.sv
+
+vectors: $(VECTORS) $(TABLES) $(SMALL_TABLES)
 
 # lint: verilator and slang on each shipped build
 lint:
@@ -91,6 +104,11 @@ $(BUILD)/unit_%/Vtb: dv/unit/tb_%.sv dv/unit/tb_%.f $(RTL) $(REF)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f $(RTL_F) $(REF) -f dv/unit/tb_$*.f \
 	  --top-module tb_$* -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
+$(BUILD)/unit_%_small/Vtb: dv/unit/tb_%.sv dv/unit/tb_%.f $(SMALL)/ht_pkg.sv $(RTL) $(REF)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f $(SMALL)/ht.f $(REF) -f dv/unit/tb_$*.f \
+	  --top-module tb_$* -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
 $(BUILD)/ref_tb/Vtb: dv/ref/tb_ref.sv dv/ref/tb_ref.f $(REF) dv/tb/ht_tb_pkg.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -f dv/ref/tb_ref.f --top-module tb_ref -o Vtb \
@@ -107,13 +125,16 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
 	   for u in $(UNITS); do \
 	     echo "unit.$$u $(BUILD)/unit_$$u/Vtb +TABLES=$(TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \
+	   for u in $(SMALL_UNITS); do \
+	     echo "unit.$${u}_small $(BUILD)/unit_$${u}_small/Vtb +TABLES=$(SMALL_TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
+	   done; \
 	   for b in $(BUILDS); do \
 	     grep -v '^\s*#' dv/tests/testlist.txt | grep -v '^\s*$$' | while read name args; do \
 	       echo "$$b.$$name $(BUILD)/sim_$$b/Vht_tb +TEST=$$name $$args +verilator+rand+reset+2 +verilator+seed+7"; \
 	     done; \
 	   done; } > $@
 
-sim: vectors $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(BUILD)/tests.txt
+sim: vectors $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(SMALL_BUILDS) $(BUILD)/tests.txt
 	$(PYTHON) dv/run_tests.py --list $(BUILD)/tests.txt --logs $(BUILD)/logs --jobs $(JOBS)
 
 test: pytest sim
@@ -130,7 +151,7 @@ $(COV)/sim/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
 
 # every simulation build, so that CI can compile them all before any stage runs its tests
 builds: $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) \
-	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(COV)/sim/Vht_tb
+	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(SMALL_BUILDS) $(COV)/sim/Vht_tb
 
 coverage: vectors $(COV)/sim/Vht_tb
 	@rm -rf $(COV)/data $(COV)/annotated && mkdir -p $(COV)/data

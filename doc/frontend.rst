@@ -76,6 +76,11 @@ The unit takes ``N`` of 128, 256 and 512, and repetition only at ``N`` = 512.
 These are the only cases of the code construction, since ``K`` is at least 36
 and ``E`` is a multiple of 108. A start outside them fails an assertion.
 
+A package with a smaller ``NMAX`` limits the mother code to ``NMAX``. The unit
+then takes ``N`` from 128 up to ``NMAX`` and repetition at ``N`` = ``NMAX``,
+and a group is written as the runs of those sizes only. 128 is the smallest
+``NMAX`` that carries a level-1 code.
+
 Clocking and reads
 ~~~~~~~~~~~~~~~~~~
 
@@ -254,6 +259,26 @@ build of the same ``(K, E)`` into the same bank (done within 3 cycles), the
 other bank after every build, a full build when only the other bank carries the
 tag, and builds after a reset and after a reset in the middle of a build. It
 is run with ``+TABLES=`` naming the dump.
+
+The rate-recovery testbench (``dv/unit/tb_ratercv.sv``) reads every entry of
+the written bank through both read ports and compares it with ``ref_recover``
+of the reference model. It compares ``o_done_error`` with the error flags it
+sent and ``o_done_mu`` with ``ref_channel_mu``. The candidates are payloads of
+12, 20, 40, 60 and 96 bits at every level that takes them, then 40 random
+payloads and levels, with random gaps between chunks and random values in the
+unused lanes of the last chunk of a CCE. Most LLRs are near the largest
+magnitudes, and -32 is sent as well. While one bank is written, the other is
+read and checked, as during a decode. A reset after nine chunks of a candidate
+is followed by a full candidate into the same bank. The test fails when a
+rate-matching mode was never sent, or when no repeated entry saturated at a
+size where a level-16 code repeats a position more than four times.
+
+Both testbenches also run at the small layout size (PE 8, NMAX 128) as
+``unit.frozen_small`` and ``unit.ratercv_small``. They are built from the
+package copy that ``syn/pnr/reduce_pkg.py --size small`` writes to
+``build/pkg_small``. Their table dump is written by ``dump_tables.py
+--package``, which limits the mother code to the ``NMAX`` of that copy, so
+every level above 1 is a repetition code at ``N`` = 128 there.
 
 The cache testbench (``dv/unit/tb_ccecache.sv``) models the fetch port with a
 latency, random ready and valid gaps, and errors on chosen CCEs. It checks

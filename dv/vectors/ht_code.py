@@ -59,9 +59,9 @@ def rm_mode(k, e, n):
     return SHORTEN
 
 
-def code_for(a, e):
+def code_for(a, e, n_log_max=N_LOG_MAX):
     k = a + CRC_LEN
-    n_log = mother_n_log(k, e)
+    n_log = mother_n_log(k, e, n_log_max=n_log_max)
     return Code(a, k, e, n_log, rm_mode(k, e, 1 << n_log))
 
 
@@ -69,10 +69,10 @@ def code_valid(a, level):
     return level in LEVELS and A_MIN <= a <= A_MAX and a + CRC_LEN <= CCE_LLRS * level
 
 
-def code_params(a, level):
+def code_params(a, level, n_log_max=N_LOG_MAX):
     if not code_valid(a, level):
         raise ValueError(f"no code for A = {a} at level {level}")
-    return code_for(a, CCE_LLRS * level)
+    return code_for(a, CCE_LLRS * level, n_log_max)
 
 
 # positions below n in increasing reliability

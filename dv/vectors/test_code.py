@@ -319,22 +319,26 @@ def test_noiseless_sc_decode(level, sizes):
 # generated files
 
 
-def test_table_dump():
-    lines = dump_tables.table_lines()
+# the full size and the small layout size (NMAX 128), where every level above 1 repeats at N = 128
+@pytest.mark.parametrize("n_log_max", [hc.N_LOG_MAX, 7])
+def test_table_dump(n_log_max):
+    nmax = 1 << n_log_max
+    lines = dump_tables.table_lines(n_log_max)
     pairs = [(a, lv) for a in range(hc.A_MIN, hc.A_MAX + 1) for lv in hc.LEVELS if a + hc.CRC_LEN <= 108 * lv]
     assert len(lines) == len(pairs)
     for line, (a, level) in zip(lines, pairs):
         fields = line.split()
         assert len(fields) == 7
         assert (int(fields[0]), int(fields[1])) == (a, level)
-        code = hc.code_params(a, level)
+        code = hc.code_params(a, level, n_log_max)
+        assert code.n <= nmax
         assert int(fields[2]) == code.n_log and int(fields[3]) == code.mode
         message = np.concatenate([np.ones(hc.CRC_LEN, dtype=int), np.zeros(a, dtype=int)])
         assert len(fields[4]) == 6 and int(fields[4], 16) == parity(nrCRCEncode(message, "24C"))
-        assert len(fields[5]) == 128
+        assert len(fields[5]) == nmax // 4
         frozen = int(fields[5], 16)
-        assert bin(frozen).count("1") == hc.NMAX - code.k
-        assert frozen >> code.n == (1 << (hc.NMAX - code.n)) - 1
+        assert bin(frozen).count("1") == nmax - code.k
+        assert frozen >> code.n == (1 << (nmax - code.n)) - 1
         leaves = [i for i in range(code.n) if not frozen >> i & 1]
         assert tuple(leaves) == hc.info_positions(code)
         assert [int(r) for r in fields[6].split(",")] == [int(p) for p in polar_precode_interleave(code.k)]

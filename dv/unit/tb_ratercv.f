@@ -1,0 +1,1 @@
+dv/unit/tb_ratercv.sv
