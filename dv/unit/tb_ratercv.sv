@@ -81,16 +81,12 @@ module tb_ratercv;
   // mostly large magnitudes, so that repetition saturates, and -32 now and then
   function automatic logic [LLR_IN_W-1:0] random_llr();
     int pick;
+    int magnitude;
     pick = $urandom_range(0, 9);
+    magnitude = $urandom_range(28, 31);
     if (pick == 0) return LLR_IN_W'(-32);
-    if (pick < 6)
-      return LLR_IN_W'($urandom_range(
-          0, 2
-      ) == 0 ? -31 + $urandom_range(
-          0, 3
-      ) : 28 + $urandom_range(
-          0, 3
-      ));
+    if (pick < 3) return LLR_IN_W'(-magnitude);
+    if (pick < 6) return LLR_IN_W'(magnitude);
     return LLR_IN_W'($urandom);
   endfunction
 
