@@ -143,12 +143,15 @@ a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
 detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
 agree), and setup and hold slack are not negative at the slow (WC) and fast
 (BC) corners with extracted parasitics. A missing report or line fails it. A
-unit past 40,000 cells is laid out with `PNR_SIZE=reduced`, which reads a copy
-of `rtl/ht_pkg.sv` in the unit's build folder with PE 16 and NMAX 256 (LIST
-stays 8). `ht_frozen` streams the positions below NMAX of the 512-entry
-reliability sequence, in sequence order, so it has a reduced size as well.
-`ht_ratercv` writes its sub-block runs for every N from 128 (or NMAX, if
-smaller) up to NMAX. `ht_sclcore` has no size that can be laid out here (see
+unit past 40,000 cells is laid out at a reduced size, which reads a copy of
+`rtl/ht_pkg.sv` in the unit's build folder (`build/syn_<unit>_<size>`).
+`PNR_SIZE=reduced` sets PE 16 and NMAX 256, and `PNR_SIZE=small` sets PE 8 and
+NMAX 128, the smallest NMAX that carries a level-1 code. LIST stays 8 at both.
+`ht_frozen` streams the positions below NMAX of the 512-entry reliability
+sequence in sequence order, and `ht_ratercv` writes its sub-block runs for every
+N from 128 up to NMAX. `make test` runs both units at the small size as well
+(`unit.frozen_small`, `unit.ratercv_small`), and no top-level test runs at a
+reduced size. `ht_sclcore` has no size that can be laid out here (see
 Known issues).
 
 Cells and cell area are those of the final layout without tap and filler cells
@@ -164,8 +167,8 @@ layout.
 | `ht_ccecache` | full | 8,735 | 1,195 / 1,405 µm² | 31% | +421.7 / +821.5 ps | +93.3 / +24.5 ps | 1,546, 181, 88, 0 | passed, before the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
 | `ht_crcsel` | full | 39,914 | 4,678 µm² / none | | | | 16,088, 3,332 and 2,817 after passes 1 to 3 | detailed routing not finished when the run was stopped | `make pnr PNR_TOP=ht_crcsel` |
-| `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
-| `ht_ratercv` | reduced (PE 16, NMAX 256) | 60,708 (94,099 at full size) | 6,995 µm² / none | | | | | not run, above 40,000 cells at the reduced size | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=reduced` |
+| `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small, 50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
+| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced, 91,191 at full size) | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
 | `ht_sclcore` with its submodules | reduced (PE 16, NMAX 256) | 261,747 | 33,009 µm² / none | | | | | not run, no size under 40,000 cells | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
 The router converges on its own. Its violations are end-of-line keep-out,
@@ -238,7 +241,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
 | cell area / macro area | | 101,797 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +387 / +884 / +845 ps, no failing endpoint | `make synth` |
-| worst setup slack of the units that the metric line changed, alone, register to register / from inputs / to outputs: `ht_sclline` (3,969 cells), `ht_sclsum` (9,272), `ht_ratercv` (94,787) | no negative slack | +661 / +241 / +552 ps; +767 / +316 / +1,119 ps; +947 / +667 / +831 ps | `make synth TOP=...` |
+| worst setup slack of the units that the metric line changed, alone, register to register / from inputs / to outputs: `ht_sclline` (3,969 cells), `ht_sclsum` (9,272), `ht_ratercv` (91,191) | no negative slack | +661 / +241 / +552 ps; +767 / +316 / +1,119 ps; +987 / +691 / +831 ps | `make synth TOP=...` |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met | `make gates-top` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the synthesized netlist of the passed `make pnr` run | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
@@ -284,6 +287,6 @@ too and reported by `make formal` without failing it.
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_pmsort` and `ht_ccecache` only, the run of `ht_crcsel` was stopped in its fourth routing pass, and the requirements ask for every unit in a release | a unit takes 45 to 90 minutes here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_ratercv` and `ht_sclcore` have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
 | `line_last` does not tell lane 0's metric from the smallest metric of the list at the last check, and its list-8 rerun follows a list-2 CRC abort, so it does not check the abort count after a list-2 pass that reached its end not found | the last step of its codes is an SPC node, whose fork leaves the best path on lane 0, and the test takes the first rerun that crosses at its last check, where with the open list-2 word a list-2 pass ends not found only when the detection margin rejects its CRC match; whether another test meets either case has not been checked |
 | `ht_sclcore` cannot be laid out: it has 261,747 cells at the reduced size (PE 16, NMAX 256) and 181,932 at PE 8 and NMAX 128 | the copy crossbar between the eight path lanes inside `ht_sclpath` (about 99,700 cells at the reduced size, 229,500 at full size) has no module of its own and shrinks only with LIST; laying it out needs `ht_sclpath` split by PE column or a module for it, an architecture change that has not been made; as tops of their own, `ht_scllane` misses the port delays of `syn/constraint.sdc` by 18 to 82 ps on `i_sum_src` to `o_leaf` and `ht_sclnode` has 54,460 cells |
-| `ht_ratercv` has 60,708 cells at the reduced size (`make synth TOP=ht_ratercv PNR_SIZE=reduced`), above the 40,000 up to which a unit is laid out, so it has not been laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128; a smaller reduced size (NMAX 128) has not been synthesized |
+| `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes; the decoding pass bound did not close at N = 64, and the burst and order properties of the masters are checked to a bounded depth | `decode64.pass` timed out at the 600 s limit of `make formal` in earlier runs and closed in 495 s in the last one, so it is not yet a proof that holds within the limit; the pass bound is proved at N = 32 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it was not run after the change; the three changed units were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC |
