@@ -1,26 +1,32 @@
 [tasks]
 step
+info
 pass
 reach
 
 [options]
 step: mode prove
 step: depth 4
+info: mode prove
+info: depth 1
 pass: mode prove
 pass: depth 1
 reach: mode cover
 reach: depth 40
 step: timeout 240
+info: timeout 240
 pass: timeout 600
 reach: timeout 600
 
 [engines]
 step: smtbmc yices
+info: smtbmc bitwuzla
 pass: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
 step: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+info: read_slang -D FV_INFO --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 pass: read_slang -D FV_PASS --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 prep -top fv_decode

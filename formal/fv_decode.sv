@@ -1,6 +1,11 @@
-// the lemmas and step allowances are proved by decode.step and assumed by decode.pass
+// the lemmas and step allowances are proved by decode.step, the lemmas of the information count
+// by decode.info, and decode.pass assumes both
 `ifdef FV_PASS
 `define LEMMA assume
+`define INFO_LEMMA assume
+`elsif FV_INFO
+`define LEMMA assume
+`define INFO_LEMMA assert
 `else
 `define LEMMA assert
 `endif
@@ -573,6 +578,61 @@ module fv_decode
     endcase
   end
 
+`ifdef INFO_LEMMA
+  // information leaves at and after each leaf index, all of them at index 0
+  logic [NMAX:0][LEAF_W:0] info_after;
+  logic [LEAF_W:0] info_total;
+
+  always_comb begin
+    info_after[NMAX] = '0;
+    for (int i = NMAX - 1; i >= 0; i--) begin
+      info_after[i] = info_after[i+1] + (LEAF_W + 1)'(!frozen_r[i]);
+    end
+  end
+
+  assign info_total = info_after[0];
+
+  // the information count of ht_sclseq includes a node as soon as it is taken, and its walk
+  // resumes after the node
+  logic [LEAF_W:0] info_pos;
+  logic info_leaf;
+
+  assign info_pos = u_core.u_seq.node_read_r ? (LEAF_W + 1)'(u_core.u_seq.node_last_r) + 1'b1
+      : (LEAF_W + 1)'(u_core.u_seq.leaf_r);
+  assign info_leaf = u_core.step_go && u_core.u_seq.leaf_step && !u_core.u_seq.leaf_frozen;
+
+  always_comb begin
+    if (i_rst_n) begin
+      `INFO_LEMMA(u_core.u_seq.node_count_r == node_info_count(
+                  u_core.u_seq.node_class_r, u_core.u_seq.node_log_r));
+      if (u_core.state_r != 3'd0) `INFO_LEMMA(u_core.u_seq.info_r <= K_W'(info_total));
+      if (u_core.u_seq.take) begin
+        `INFO_LEMMA(
+            (K_W + 1)'(u_core.u_seq.info_r) + (K_W + 1)'(u_core.u_seq.take_count)
+            <= (K_W + 1)'(info_total));
+      end
+      if (info_leaf) `INFO_LEMMA(u_core.u_seq.info_r < K_W'(info_total));
+
+      // the step held behind a node decoded whole is the g step after the node, so no leaf step
+      // is pending while the frozen windows reload behind a node
+      if (u_core.node_busy_r && !u_core.u_seq.node_read_r && u_core.u_seq.step_valid_r) begin
+        `INFO_LEMMA(u_core.u_seq.leaf_r == u_core.u_seq.node_last_r + 1'b1);
+        `INFO_LEMMA(u_core.u_seq.op_r == OP_G && u_core.u_seq.stage_r >= STAGE_W'(2));
+      end
+      if (u_core.u_seq.step_valid_r && u_core.u_seq.leaf_step && !u_core.u_seq.load_busy_r)
+        `INFO_LEMMA(u_core.u_seq.frz_reload_r == '0);
+`ifdef FV_INFO
+      if (u_core.u_seq.load_busy_r) `INFO_LEMMA(u_core.u_seq.info_r == '0);
+      if (u_core.u_seq.step_valid_r) begin
+        `INFO_LEMMA(
+            (K_W + 1)'(u_core.u_seq.info_r) + (K_W + 1)'(info_after[info_pos])
+            == (K_W + 1)'(info_total));
+      end
+`endif
+    end
+  end
+`endif
+
 `ifdef FV_PASS
   // pass bound T(N, K, L): the allowances of the steps issued so far, the current one, and the
   // budget of the steps still to come, with every frozen leaf counted as 3 cycles and every
@@ -594,15 +654,15 @@ module fv_decode
     return cycles;
   endfunction
 
-  logic [BW-1:0] info_budget;
-  logic [NMAX:0][LEAF_W:0] info_before;
+  localparam int PASS_BASE = FIRST_STEP + walk_cycles(NMAX_LOG) + FROZEN_BUDGET * NMAX + PASS_EXTRA;
+
   budget_t elapsed_r;
   budget_t spent_r;
   budget_t remaining;
+  budget_t owed;
+  budget_t credit;
   budget_t reserve;
   budget_t pass_budget;
-
-  assign info_budget = u_core.cfg_r.list8 ? BW'(INFO_BUDGET_L8) : BW'(INFO_BUDGET_L2);
 
   // what information leaves cost above frozen ones, by constant multiplies
   function automatic budget_t info_extra(input budget_t count, input logic list8);
@@ -610,13 +670,8 @@ module fv_decode
         : count * BW'(INFO_BUDGET_L2 - FROZEN_BUDGET);
   endfunction
 
-  // information leaves below each leaf index
-  always_comb begin
-    info_before[0] = '0;
-    for (int i = 0; i < NMAX; i++) info_before[i+1] = info_before[i] + (LEAF_W + 1)'(!frozen_r[i]);
-  end
-
   // steps not yet issued, counted stage by stage in walk order, and the leaves not yet decided
+  // as frozen ones
   always_comb begin
     int k;
     logic [LEAF_W-1:0] leaf;
@@ -624,22 +679,26 @@ module fv_decode
     leaf = u_core.u_seq.leaf_r;
     remaining = '0;
     if (u_core.u_seq.load_busy_r) begin
-      remaining = BW'(walk_cycles(NMAX_LOG)) + BW'(FROZEN_BUDGET * NMAX)
-          + info_extra(BW'(info_before[NMAX]), u_core.cfg_r.list8);
+      remaining = BW'(walk_cycles(NMAX_LOG)) + BW'(FROZEN_BUDGET * NMAX);
     end else if (u_core.u_seq.step_valid_r) begin
       for (int j = 2; j <= NMAX_LOG; j++) begin
         int issued;
         issued = int'(leaf >> (j - 1)) + ((j > k) ? 1 : 0);
         remaining = remaining + BW'((step_chunks(j) + 1) * (2 ** (NMAX_LOG - j + 1) - issued));
       end
-      remaining = remaining - BW'(u_core.u_seq.chunk_r) + BW'(FROZEN_BUDGET) * BW'(NMAX - int'(leaf))
-          + info_extra(BW'(info_before[NMAX] - info_before[leaf]), u_core.cfg_r.list8);
+      remaining = remaining - BW'(u_core.u_seq.chunk_r)
+          + BW'(FROZEN_BUDGET) * BW'(NMAX - int'(leaf));
     end
+
+    // information leaves are credited as the walk passes them, those of a node once its read
+    // step has issued, so the budget needs no count of the frozen set from the walk position on
+    credit = info_extra(BW'(u_core.u_seq.info_r), u_core.cfg_r.list8);
+    owed = u_core.u_seq.node_read_r ?
+        info_extra(BW'(u_core.u_seq.node_count_r), u_core.cfg_r.list8) : '0;
 
     reserve = (u_core.u_seq.step_valid_r || u_core.u_seq.load_busy_r ? BW'(END_RESERVE) : '0)
         + (u_core.u_line.hit_r || u_core.state_r == 3'd3 ? '0 : BW'(STOP_RESERVE));
-    pass_budget = BW'(FIRST_STEP + walk_cycles(NMAX_LOG) + FROZEN_BUDGET * NMAX + PASS_EXTRA)
-        + info_extra(BW'(info_before[NMAX]), u_core.cfg_r.list8);
+    pass_budget = BW'(PASS_BASE) + info_extra(BW'(info_total), u_core.cfg_r.list8);
   end
 
   always_ff @(posedge i_clk) begin
@@ -661,7 +720,7 @@ module fv_decode
       assert (spent_r <= pass_budget);
       if (!result_valid) begin
         assert (elapsed_r <= spent_r + BW'(since_r) + BW'(1));
-        assert (spent_r + BW'(allow_r) + remaining + reserve < pass_budget);
+        assert (spent_r + BW'(allow_r) + remaining + owed + reserve < BW'(PASS_BASE) + credit);
       end
     end
   end

@@ -65,7 +65,9 @@ PROOFS = [
     ("candidate.base", "candidate.sby", "base", "small"),
     ("candidate.reach", "candidate.sby", "reach", "small"),
     ("decode.step", "decode.sby", "step", "decode"),
+    ("decode.info", "decode.sby", "info", "decode"),
     ("decode64.step", "decode.sby", "step", "decode64"),
+    ("decode64.info", "decode.sby", "info", "decode64"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every
