@@ -223,12 +223,18 @@ Checks
      - prove, k-induction
      - 4
      - pass
-   * - ``decode.pass``
+   * - ``decode.info``
      - as ``decode.step``
      - decode
      - prove, k-induction
      - 1
      - pass, given ``decode.step``
+   * - ``decode.pass``
+     - as ``decode.step``
+     - decode
+     - prove, k-induction
+     - 1
+     - pass, given ``decode.step`` and ``decode.info``
    * - ``decode.reach``
      - as ``decode.step``
      - decode
@@ -241,26 +247,34 @@ Checks
      - prove, k-induction
      - 4
      - pass
+   * - ``decode64.info``
+     - as ``decode.step``
+     - decode64
+     - prove, k-induction
+     - 1
+     - pass, given ``decode64.step``
    * - ``decode64.pass``
      - as ``decode.step``
      - decode64
      - prove, k-induction
      - 1
-     - undecided, known issue
+     - pass, given ``decode64.step`` and ``decode64.info``
 
 A bounded check says that no trace from reset of at most that many cycles
 violates a property. ``regs``, ``retire``, ``wrm.gap``, ``wrm.record``, the
 read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed``
-and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base`` and
-``decode.step`` are proved for every trace, and ``decode.pass`` for every trace
-given the lemmas of ``decode.step``. The burst, order and
+and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base``,
+``decode.step`` and ``decode64.step`` are proved for every trace.
+``decode.info`` and ``decode64.info`` are proved for every trace given the
+lemmas of the step check of their size, and ``decode.pass`` and
+``decode64.pass`` given the lemmas of both. The burst, order and
 error properties of the read and write masters remain bounded. They were also
 run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
 without invariants that tie the harness counters to the burst and descriptor
 state, and no run finished in runs of up to 400 seconds. Every check has a
 limit of 240 seconds, except ``wrm.record`` and the other write-master bound
 checks (480) and ``decode.pass``, ``decode.reach`` and ``decode64.pass`` (600).
-Those three take about two minutes alone and more than four beside the
+Those three have taken up to two minutes alone and more than four beside the
 simulation builds of CI, so they have the longer limit and start first.
 
 Structure
@@ -644,27 +658,72 @@ and both list sizes: the result of every pass is valid at most ``T`` cycles
 after its handshake. The harness adds up the allowances of the steps issued so
 far and shows that, with the allowance of the current step and a budget of
 the steps still to come, they stay below ``T``. The budget counts, stage by
-stage in walk order, the steps above the leaves that are not yet issued, the
-leaves not yet decided at 3 cycles a frozen leaf and 13 or 10 an information
-leaf, 8 cycles until the walk has ended and 4 until the pass has stopped. A
-node decoded whole moves the walk past the leaves and steps it replaces, so its
-allowance must fit their budget, which is what makes the bound hold for every
-tree. The check assumes the lemmas and the step allowances of ``decode.step``
-and adds lemmas that the frozen rows in the windows of ``ht_sclseq`` and the
-class of the node taken are those of the pass's frozen set, which
-``decode.step`` proves. It holds by induction of length 1 with bitwuzla, and
-did not finish in 4 minutes with yices.
+stage in walk order, the steps above the leaves that are not yet issued,
+3 cycles for every leaf not yet decided, 8 cycles until the walk has ended and
+4 until the pass has stopped. The further cost of an information leaf, 10
+cycles at list size 8 and 7 at list size 2, is not charged ahead but credited
+against ``T`` once the walk has passed the leaf. The credit follows the
+information count of ``ht_sclseq``, which takes in the leaves of a node
+decoded whole as soon as the node is taken, so the harness holds them back
+until the read step of the node has issued. A node decoded whole moves the
+walk past the leaves and steps it replaces, so its allowance must fit their
+budget and credit, which is what makes the bound hold for every tree. The
+check assumes the lemmas and the step allowances of ``decode.step`` and the
+lemmas of ``decode.info`` listed below, and holds by induction of length 1
+with bitwuzla.
 
-``decode64.step`` and ``decode64.pass`` run the same checks at ``N`` = 64.
-The step allowances hold there too. The pass bound did not close in the 600
-seconds of ``make formal``, with bitwuzla at induction length 1 or with yices
-at length 2, and is listed in ``dv/tests/known_issues.txt``. In the last run of
-``.ci/run``, on four cores, it closed in 495 seconds, which is too close to the
-limit for it to leave the list.
+``decode.info`` assumes the lemmas of ``decode.step`` and proves those of the
+information count by induction of length 1. While the walk runs, the count of
+``ht_sclseq`` plus the information leaves from the walk position on equals
+``K``, where the walk position is the leaf after a node that is taken and not
+yet read. The proof relies on the lemmas of ``decode.step`` that the frozen
+rows in the windows of ``ht_sclseq`` and the class of the node taken are those
+of the pass's frozen set. ``decode.pass`` assumes only the consequences below,
+so its induction needs no count of the frozen set at the walk position. The
+lemmas have no assertion of their own in the RTL.
 
-In a run of ``make formal`` with three jobs beside two simulation builds,
-``decode.step`` took 41 seconds,
-``decode.pass`` 107, ``decode.reach`` 123 and ``decode64.step`` 43. At full size the bound ``T``
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Assumed by ``decode.pass``
+   * - the count plus the information leaves from the walk position on equals
+       ``K`` while the walk runs, and is zero while the tables load
+     - no
+   * - the count stays at or below ``K`` during a pass
+     - yes
+   * - a node taken does not carry the count past ``K``, and the count is
+       below ``K`` when an information leaf is issued
+     - yes
+   * - the count of the node taken is that of its class and size, for a node
+       of ``2^s`` leaves 0 for rate-0, 1 for repetition, ``2^s`` for rate-1
+       and ``2^s - 1`` for SPC
+     - yes
+   * - while a node decoded whole is in progress, the step held behind it is
+       the g step that opens the leaf after the node, at stage 2 or above
+     - yes
+   * - no leaf step is pending while the frozen windows of ``ht_sclseq`` reload
+     - yes
+
+The last two lemmas exclude states in which a pending leaf step takes its
+frozen flag from a row that is still being reloaded behind a node. Without
+them ``decode64.info`` fails its induction on such a state.
+
+``decode64.step``, ``decode64.info`` and ``decode64.pass`` run the same checks
+at ``N`` = 64, and the step allowances and the pass bound hold there too. An
+earlier form of the pass check charged the information leaves still to come,
+through a count of the frozen set indexed by the walk position. At ``N`` = 64
+it did not close within the 600 seconds of ``make formal``, with bitwuzla at
+induction length 1 or with yices at length 2, and ``abc pdr`` gave no result
+on it in 8 minutes. The present form of ``decode64.pass`` gave no result in 4
+minutes with yices or boolector, so it runs on bitwuzla like the info checks.
+
+In a run of ``make formal`` with two jobs beside a layout run, ``decode.step``
+took 27 seconds, ``decode.info`` 30, ``decode.pass`` 28, ``decode.reach`` 79,
+``decode64.step`` 35, ``decode64.info`` 36 and ``decode64.pass`` 66, and the
+whole target took 4 minutes 39 seconds. In separate runs on the same busy machine,
+``decode64.pass`` took 52 to 119 seconds in three further runs and
+``decode64.info`` 44 to 56 seconds in three. At full size the bound ``T``
 follows from the same step cycles by the same sum, taken by hand over trees of
 up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
 every pass of the simulations, and ``a_step_bound`` checks the cycles after

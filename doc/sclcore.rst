@@ -532,5 +532,6 @@ cycles are the 4 before the first step, the 8 of a last frozen leaf and the 5
 that a stop in the last step can leave before the result. At ``N`` = 512 and
 ``K`` = 120 the bound is 3,783 cycles at list size 8 and 3,423 at list size 2,
 against the 1,037 and 665 that the fullest pass of the table above takes.
-``make formal`` proves the bound at ``N`` = 32 for every frozen set
-(``decode.pass``), and ``a_pass_bound`` checks it on every simulated pass.
+``make formal`` proves the bound at ``N`` = 32 and 64 for every frozen set
+(``decode.pass`` and ``decode64.pass``), and ``a_pass_bound`` checks it on
+every simulated pass.
