@@ -717,6 +717,9 @@ it did not close within the 600 seconds of ``make formal``, with bitwuzla at
 induction length 1 or with yices at length 2, and ``abc pdr`` gave no result
 on it in 8 minutes. The present form of ``decode64.pass`` gave no result in 4
 minutes with yices or boolector, so it runs on bitwuzla like the info checks.
+``decode64.pass`` fails its induction when an information leaf at list size 8
+is budgeted at 12 cycles rather than 13, or when the credit runs one leaf
+ahead of the count.
 
 In a run of ``make formal`` with two jobs beside a layout run, ``decode.step``
 took 27 seconds, ``decode.info`` 30, ``decode.pass`` 28, ``decode.reach`` 79,
