@@ -235,7 +235,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.1%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 30 of 30 passed in the last run (16 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 495 of its 600 seconds there and had timed out in earlier runs, so it stays listed | `make formal` |
+| formal checks | every check passes | 32 of 32 passed in the last run (18 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 66 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 39 rows: 30 killed (M27 by an eqy search), 7 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 808,714 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
@@ -278,8 +278,8 @@ rest.
 ## Known issues
 
 Failing tests run in `make test` and are listed with their reasons in
-`dv/tests/known_issues.txt`. Formal checks that do not close are listed there
-too and reported by `make formal` without failing it.
+`dv/tests/known_issues.txt`. A formal check that does not close would be listed
+there too and reported by `make formal` without failing it; none is listed now.
 
 | Issue | Reason |
 |---|---|
@@ -288,5 +288,5 @@ too and reported by `make formal` without failing it.
 | `line_last` does not tell lane 0's metric from the smallest metric of the list at the last check, and its list-8 rerun follows a list-2 CRC abort, so it does not check the abort count after a list-2 pass that reached its end not found | the last step of its codes is an SPC node, whose fork leaves the best path on lane 0, and the test takes the first rerun that crosses at its last check, where with the open list-2 word a list-2 pass ends not found only when the detection margin rejects its CRC match; whether another test meets either case has not been checked |
 | `ht_sclcore` cannot be laid out: it has 261,747 cells at the reduced size (PE 16, NMAX 256) and 181,932 at PE 8 and NMAX 128 | the copy crossbar between the eight path lanes inside `ht_sclpath` (about 99,700 cells at the reduced size, 229,500 at full size) has no module of its own and shrinks only with LIST; laying it out needs `ht_sclpath` split by PE column or a module for it, an architecture change that has not been made; as tops of their own, `ht_scllane` misses the port delays of `syn/constraint.sdc` by 18 to 82 ps on `i_sum_src` to `o_leaf` and `ht_sclnode` has 54,460 cells |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
-| The formal job bound is proved share by share at reduced sizes; the decoding pass bound did not close at N = 64, and the burst and order properties of the masters are checked to a bounded depth | `decode64.pass` timed out at the 600 s limit of `make formal` in earlier runs and closed in 495 s in the last one, so it is not yet a proof that holds within the limit; the pass bound is proved at N = 32 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
+| The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it was not run after the change; the three changed units were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC |
