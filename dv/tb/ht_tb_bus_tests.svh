@@ -88,6 +88,7 @@ task run_bus_test(string name, output bit handled, output string why);
     "doorbell_checks": test_doorbell_checks();
     "written_flags": test_written_flags();
     "queue_full": test_queue_full();
+    "status_wait": test_status_wait();
     "queue_config": test_queue_config();
     "ring_wrap": test_ring_wrap();
     "irq": test_irq();
@@ -617,6 +618,95 @@ task test_queue_full();
   end
   drain_ring(g_total, "last records");
   check_quiet("queue full");
+endtask
+
+// STATUS[4] within 8 cycles of a RING_RD write that makes room for the waiting job, with the
+// running job done four cycles after the write
+task test_status_wait();
+  job_c filler;
+  job_c waiting;
+  logic [31:0] data;
+  logic [1:0] wresp;
+  logic [1:0] rresp;
+  longint freed;
+  int bursts;
+  int irq_after;
+
+  set_ring(RING_AT, 8);
+  set_irq_enable(2'b11);
+  mem.set_low_pct(0);
+  mem.b_delay = 0;
+  mem.b_hold = 1'b1;
+  filler = config_job(8);
+  stage_job(filler);
+  doorbell(filler, OKAY, "job filling the ring");
+  wait_cycles(400);
+  bursts = mem.responses_waiting;
+  if (bursts < 2) begin
+    tb_error($sformatf("the ring was filled in %0d burst, two are needed", bursts));
+    return;
+  end
+  waiting = config_job(1);
+  stage_job(waiting);
+  doorbell(waiting, OKAY, "job waiting for room");
+  wait_cycles(20);
+  expect_status(2, 1, 1, "job waiting for room");
+
+  // every write response but the last, one at a time
+  for (int n = 0; n < bursts - 1; n++) begin
+    @(negedge vif.clk);
+    mem.b_hold = 1'b0;
+    @(negedge vif.clk);
+    mem.b_hold = 1'b1;
+    wait_cycles(2);
+  end
+  freed = g_done;
+  for (longint g = 0; g < freed; g++) check_record(g);
+
+  // the held response is released in the cycle after BVALID of the RING_RD write (cycle c), so
+  // the job is done in c + 4, o_irq rises in c + 5 and STATUS is sampled in c + 9
+  g_freed_sent = freed;
+  fork
+    host.write(REG_RING_RD, 32'(ring_index(freed)), 4'hF, wresp, 0);
+    begin
+      @(posedge vif.clk iff vif.axil_bvalid);
+      @(negedge vif.clk);
+      mem.b_hold = 1'b0;
+      fork
+        begin
+          irq_after = 0;
+          do begin
+            @(posedge vif.clk);
+            irq_after++;
+          end while (!vif.irq && irq_after < 20);
+        end
+        begin
+          repeat (7) @(posedge vif.clk);
+          host.read(REG_STATUS, data, rresp, 0);
+        end
+      join
+    end
+  join
+  if (irq_after < 2 || irq_after > 5)
+    tb_error($sformatf(
+             "job done %0d cycles after RING_RD took effect, outside the 1 to 4 that the test needs",
+             irq_after - 1
+             ));
+  if (wresp !== OKAY) tb_error($sformatf("RING_RD write answered %s", resp_name(wresp)));
+  g_read  = freed;
+  g_freed = freed;
+  ring_rd = ring_index(freed);
+  note_room();
+  if (rresp !== OKAY) tb_error($sformatf("STATUS read answered %s", resp_name(rresp)));
+  else if (data[4])
+    tb_error(
+        $sformatf(
+        "STATUS %08h nine cycles after RING_RD gave the waiting job its room, bit 4 still set", data
+        ));
+
+  wait_jobs_done(2, 100_000, "filling and waiting jobs");
+  drain_ring(g_total, "filling and waiting jobs");
+  check_quiet("status wait");
 endtask
 
 // a job staged and queued with new settings while another runs
