@@ -311,9 +311,9 @@ module ht_bus_queue
       .o_rdata(ram_rdata)
   );
 
-  // room for the next job, recomputed from the indices over four stages
-  assign settle_reload = start || rsv_pend_r || commit || i_job_done || i_ring_rd_write ||
-      i_ring_clear;
+  // room for the next job, recomputed from the indices over four stages; a job done moves
+  // head and started together, so it changes neither the next job nor its room
+  assign settle_reload = start || rsv_pend_r || commit || i_ring_rd_write || i_ring_clear;
 
   always_ff @(posedge i_clk) begin
     occ_dist_r <= {1'b0, rsv_r} - {1'b0, i_ring_rd};
