@@ -487,6 +487,10 @@ package ht_ref_pkg;
   // crc width; 2 found crc_abort line_abort in_line depth metric.
   int ref_trace_fd = 0;
 
+  // smallest metric and lane-0 metric at the latest check of each list size, for the line tests
+  logic [15:0] ref_check_least[2];
+  logic [15:0] ref_check_lane0[2];
+
   function automatic void ref_trace_end(int trace_fd, pass_result_t result);
     if (trace_fd == 0) return;
     $fwrite(trace_fd, "2 %0d %0d %0d %0d %0d %0d 0 0 0\n", result.found, result.crc_abort,
@@ -496,7 +500,9 @@ package ht_ref_pkg;
   function automatic pass_result_t ref_pass_core(code_t code, logic signed [7:0] d[NMAX], bit list8,
                                                  int rnti_count, logic [15:0] rnti[4], line_t line,
                                                  int mu, bit nodes, int trace_fd,
-                                                 output int unsigned events[COV_EVENTS]);
+                                                 output int unsigned events[COV_EVENTS],
+                                                 output logic [15:0] check_least,
+                                                 output logic [15:0] check_lane0);
     // one copy for all callers, since Verilator inlines a function at every call by default
     /*verilator no_inline_task*/
     pass_result_t result;
@@ -520,6 +526,8 @@ package ht_ref_pkg;
     int slope;
 
     result = '0;
+    check_least = '0;
+    check_lane0 = '0;
     for (int v = 0; v < COV_EVENTS; v++) events[v] = 0;
     ref_tables(code, frozen, role, cls);
     for (int m = 0; m < A_MAX; m++) rows[m] = (m < a) ? ref_crc_row(m) : '0;
@@ -776,6 +784,8 @@ package ht_ref_pkg;
       // in_line carries the rerun test, which an open word always passes
       rise += longint'(slope) * longint'(feature);
       result.in_line = line_open || 256 * longint'(best_pm) <= rerun_start + rise;
+      check_least = best_pm;
+      check_lane0 = lanes[0].pm;
       if (trace_fd != 0)
         $fwrite(trace_fd, "1 %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", leaf, info, best_pm,
                 lanes[0].pm, frozen_count, feature, trace_min, crc_abort, width);
@@ -866,7 +876,7 @@ package ht_ref_pkg;
     int unsigned  events [COV_EVENTS];
     if (mu < 0 && !ref_line_open(line)) $fatal(1, "ref_decode_pass: line %h without mu", line);
     result = ref_pass_core(code, d, list8, rnti_count, rnti, line, (mu < 0) ? 0 : mu, nodes,
-                           ref_trace_fd, events);
+                           ref_trace_fd, events, ref_check_least[list8], ref_check_lane0[list8]);
     for (int v = 0; v < COV_EVENTS; v++) ref_cover[list8][v] += events[v];
     return result;
   endfunction

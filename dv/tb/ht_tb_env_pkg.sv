@@ -592,6 +592,7 @@ package ht_tb_env_pkg;
 
     // Candidate i of a job decoded alone by the model. The steps each pass visited are the
     // node and leaf events the model counted, so the pass ended at that step of the tree walk.
+    // The smallest and the lane-0 metric are those of the last step the pass checked.
     function pass_end_t pass_end(job_c job, int i, bit adaptive);
       pass_end_t result;
       ht_ref_pkg::ref_job_t rj;
@@ -628,7 +629,11 @@ package ht_tb_env_pkg;
         result.line_abort[s] = counts[ht_ref_pkg::COV_LINE_ABORT] != 0;
         result.steps[s] = visited;
         result.last[s] = '{0, 0, NODE_GENERAL, 0, 0};
+        result.least[s] = '0;
+        result.lane0[s] = '0;
         if (visited == 0) continue;
+        result.least[s] = ht_ref_pkg::ref_check_least[s];
+        result.lane0[s] = ht_ref_pkg::ref_check_lane0[s];
         if (visited > steps.size()) begin
           tb_error($sformatf("candidate %0d: the model visits %0d steps of a walk of %0d", i,
                              visited, steps.size()));

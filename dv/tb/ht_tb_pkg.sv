@@ -328,6 +328,8 @@ package ht_tb_pkg;
     bit line_abort[2];
     int steps[2];
     walk_step_t last[2];
+    logic [15:0] least[2];
+    logic [15:0] lane0[2];
     record_t rec;
     job_stats_t stats;
   } pass_end_t;
