@@ -713,6 +713,330 @@ task automatic test_line_last(output string why);
   end
 endtask
 
+// statistics of a job as the tests print them
+function automatic string stats_str(job_stats_t stats);
+  return $sformatf(
+      "passes %0d reruns %0d aborts %0d depth %0d",
+      stats.passes,
+      stats.reruns,
+      stats.aborts,
+      stats.depth
+  );
+endfunction
+
+// the RNTI index of a transmitted DCI in its job, -1 when the job does not monitor it
+function automatic int tx_rnti_index(job_c job, tx_c tx);
+  for (int r = 0; r < job.rnti_count; r++) if (job.rnti[r] == tx.rnti) return r;
+  return -1;
+endfunction
+
+// Channel LLRs of candidate i turned to full scale against their sign at a few positions that a
+// path combines, by g alone, into one LLR of the last step of a shortened code. The positions
+// are drawn from the noise seed. On AWGN alone the +127 of the shortened positions keeps those
+// LLRs positive on every lane, so no lane pays in the last node and lane 0 stays the smallest.
+function automatic void jam_last_step(job_c job, int i, walk_step_t last);
+  code_t code;
+  int size;
+  int blocks;
+  int column;
+  int flips;
+  int unsigned state;
+  code   = ht_ref_pkg::ref_code(int'(job.cand[i].a), int'(job.cand[i].level));
+  size   = 1 << int'(code.n_log);
+  blocks = size / last.width;
+  state  = 32'(job.nseed) * 32'd7919 + 32'(i) + 1;
+  column = int'(rand_range(state, 0, 32'(last.width - 1)));
+  flips  = int'(rand_range(state, 1, 32'(blocks - 1)));
+  for (int f = 0; f < flips; f++) begin
+    int position;
+    position = column + last.width * int'(rand_range(state, 0, 32'(blocks - 2)));
+    for (int n = 0; n < int'(code.e); n++) begin
+      if (ht_ref_pkg::ref_subblock(size, n) == position) begin
+        int at;
+        at = int'(job.cand[i].first_cce) * CCE_LLRS + n;
+        job.llr[at] = ($signed(job.llr[at]) < 0) ? LLR_IN_W'(31) : LLR_IN_W'(-31);
+      end
+    end
+  end
+endfunction
+
+// A pass whose smallest metric has left lane 0 at its last check. The codes are shortened, so
+// the walk ends on a rate-0 node, which adds a penalty per lane without a fork. The flat offset
+// is the smallest at which the smallest metric stays within the line there, and lane 0's metric
+// must lie above it, so the pass reaches its end and finds its DCI, where a line judged on lane
+// 0 would end it with a line abort. The default build takes the list-2 pass and the build
+// without adaptive list its list-8 pass.
+task automatic test_line_least(output string why);
+  job_c list[$];
+  job_c picked;
+  walk_step_t walk[$];
+  pass_end_t pe;
+  record_t want;
+  record_t r;
+  job_stats_t stats;
+  job_stats_t seen;
+  string label;
+  string model;
+  string spec;
+  int s;
+  int w;
+  int offset;
+  int tx_index;
+  int mu;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  if (list.size() != 1 || list[0].tx.size() == 0) begin
+    why = $sformatf("%s: one job with DCIs is needed", env.vec_path);
+    return;
+  end
+  foreach (list[0].cand[i]) begin
+    code_t code;
+    code = ht_ref_pkg::ref_code(int'(list[0].cand[i].a), int'(list[0].cand[i].level));
+    if (list[0].cand[i].level != list[0].cand[0].level || code.mode != RM_SHORTEN) begin
+      why = $sformatf("%s: candidate %0d is not a shortened code of the first level", env.vec_path,
+                      i);
+      return;
+    end
+  end
+  s = env.adaptive_en ? 0 : 1;
+  w = LEVELS * s + int'(level_index(list[0].cand[0].level));
+  label = (s != 0) ? "list-8 pass" : "list-2 pass";
+  if (!list[0].line_given[w] || list[0].line[w][7:0] != 0) begin
+    why = $sformatf("%s: the job needs a flat word for the %s", env.vec_path, label);
+    return;
+  end
+  env.memory_for_bound();
+
+  // first noise seed and candidate that part the two metrics, with the DCI found
+  picked = null;
+  offset = 0;
+  tx_index = -1;
+  mu = 0;
+  for (int tries = 0; tries < 256 && picked == null; tries++) begin
+    job_c job;
+    job = reseeded(list[0], list[0].nseed + tries);
+    foreach (job.cand[i]) begin
+      int keep[$];
+      string name;
+      if (picked != null || tx_cand_of(job, i) < 0) continue;
+      env.tree_walk(job.cand[i], walk);
+      jam_last_step(job, i, walk[walk.size()-1]);
+      pe = env.pass_end(with_offset(job, w, 'hFFFE), i, env.adaptive_en);
+      if (!reaches_end(pe, s, walk.size()) || !pe.found[s] || pe.least[s] >= pe.lane0[s]) continue;
+      mu = channel_mu(job, i);
+      if (mu == 0) continue;
+      offset = (256 * int'(pe.least[s]) + mu - 1) / mu;
+      if (256 * int'(pe.lane0[s]) <= offset * mu) continue;
+      keep.push_back(i);
+      tx_index = tx_cand_of(job, i);
+      name = $sformatf("%s, noise seed %0d, candidate %0d", label, job.nseed, i);
+      picked = sub_job(with_offset(job, w, offset), keep, name);
+    end
+  end
+  if (picked == null) begin
+    tb_error($sformatf("line_least: no noise seed within 256 parts the two metrics of a %s", label
+             ));
+    return;
+  end
+
+  // record and statistics of the specification, the metric from the model
+  pe = env.pass_end(picked, 0, env.adaptive_en);
+  want = '0;
+  want.status = ST_FOUND;
+  want.rnti_idx = RNTI_IDX_W'(tx_rnti_index(picked, picked.tx[tx_index]));
+  want.payload = picked.tx[tx_index].payload;
+  want.metric = pe.rec.metric;
+  stats = '0;
+  stats.passes = 1;
+  $display("line_least: %s (cce %0d level %0d A %0d), word %08h, mu %0d, R %0d at the %s",
+           picked.name, picked.cand[0].first_cce, picked.cand[0].level, picked.cand[0].a,
+           picked.line[w], mu, offset * mu, step_str(pe.last[s]));
+  $display("line_least: %s, 256 M %0d, 256 times lane 0's metric %0d", label,
+           256 * int'(pe.least[s]), 256 * int'(pe.lane0[s]));
+
+  // the model against the specification
+  if (!reaches_end(pe, s, walk.size()) || pe.line_abort[s])
+    tb_error({"line_least ", label, ": the model does not reach the end within the line"});
+  if (256 * int'(pe.least[s]) > offset * mu || 256 * int'(pe.lane0[s]) <= offset * mu)
+    tb_error($sformatf("line_least %s: R %0d does not part the two metrics", label, offset * mu));
+  model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
+  spec  = {rec_str(want), ", ", stats_str(stats)};
+  if (pe.rec !== want || pe.stats != stats)
+    tb_error($sformatf("line_least %s: the model gives %s, the specification %s", label, model, spec
+             ));
+
+  // the block against both
+  run_alone(picked, {test_name, " ", label}, seen);
+  if (!env.act_rec.exists(env.g_total - 1)) begin
+    tb_error($sformatf("line_least %s: record not read", label));
+    return;
+  end
+  r = env.act_rec[env.g_total-1];
+  $display("line_least: %s, record %s, %s", label, rec_str(r), stats_str(seen));
+  if (r !== want)
+    tb_error($sformatf("line_least %s: record %s, expected %s", label, rec_str(r), rec_str(want)));
+  if (r.status == ST_NOT_FOUND && r.aborted)
+    tb_error({"line_least ", label, ": a line abort, as if the line read lane 0's metric"});
+  if (seen != stats)
+    tb_error($sformatf("line_least %s: %s, expected %s", label, stats_str(seen), stats_str(stats)));
+endtask
+
+// A list-2 pass that reaches its end not found, because the detection margin rejects its crc
+// match, and the list-8 rerun that follows. The DCIs are sent to an RNTI one bit away from the
+// job's, and the list-2 word is open. The list-8 offset is the smallest at which the rerun
+// reaches its last check, found by bisection, and one below it ends the rerun on the line
+// before that check. Only the rerun may count as an abort. Candidates are picked by the model
+// of the adaptive list on both builds, and the build without it runs the same list-8 passes.
+task automatic test_margin_rerun(output string why);
+  job_c list[$];
+  job_c picked;
+  walk_step_t walk[$];
+  pass_end_t pe;
+  string label;
+  int g;
+  int w;
+  int offset;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  if (list.size() != 1 || list[0].tx.size() == 0) begin
+    why = $sformatf("%s: one job with DCIs is needed", env.vec_path);
+    return;
+  end
+  foreach (list[0].cand[i]) begin
+    if (list[0].cand[i].level != list[0].cand[0].level) begin
+      why = $sformatf("%s: the job mixes levels", env.vec_path);
+      return;
+    end
+  end
+  foreach (list[0].tx[t]) begin
+    if (tx_rnti_index(list[0], list[0].tx[t]) >= 0) begin
+      why = $sformatf("%s: DCI %0d is sent to an RNTI of the job", env.vec_path, t);
+      return;
+    end
+  end
+  g = int'(level_index(list[0].cand[0].level));
+  w = LEVELS + g;
+  if (!list[0].line_given[g] || list[0].line[g][31:16] != ht_ref_pkg::REF_LINE_OPEN ||
+      !list[0].line_given[w] || list[0].line[w][7:0] != 0) begin
+    why = $sformatf("%s: the job needs the open list-2 word and a flat list-8 word", env.vec_path);
+    return;
+  end
+  label = env.adaptive_en ? "list-8 rerun" : "list-8 pass";
+  env.memory_for_bound();
+
+  // first noise seed and candidate whose list-2 pass ends not found, rerun without a find
+  picked = null;
+  offset = 0;
+  for (int tries = 0; tries < 64 && picked == null; tries++) begin
+    job_c job;
+    job = reseeded(list[0], list[0].nseed + tries);
+    foreach (job.cand[i]) begin
+      int low;
+      int high;
+      int keep [$];
+      if (picked != null || tx_cand_of(job, i) < 0) continue;
+      env.tree_walk(job.cand[i], walk);
+      pe = env.pass_end(with_offset(job, w, 'hFFFE), i, 1'b1);
+      if (!reaches_end(pe, 0, walk.size()) || pe.found[0] || !pe.decoded[1] || pe.found[1])
+        continue;
+
+      // smallest list-8 offset that still reaches the last check
+      low  = 0;
+      high = 'hFFFE;
+      while (low < high) begin
+        int middle;
+        middle = (low + high) / 2;
+        pe = env.pass_end(with_offset(job, w, middle), i, 1'b1);
+        if (reaches_end(pe, 1, walk.size())) high = middle;
+        else low = middle + 1;
+      end
+      if (low == 0) continue;
+      keep.push_back(i);
+      offset = low;
+      picked = sub_job(job, keep, $sformatf("noise seed %0d, candidate %0d", job.nseed, i));
+    end
+  end
+  if (picked == null) begin
+    tb_error("margin_rerun: no noise seed within 64 gives a list-2 pass that ends not found");
+    return;
+  end
+
+  for (int part = 0; part < 2; part++) begin
+    job_c run;
+    record_t want;
+    record_t r;
+    job_stats_t stats;
+    job_stats_t seen;
+    pass_end_t adaptive;
+    string what;
+    string ending;
+    string model;
+    string spec;
+    run = with_offset(picked, w, offset - part);
+    run.name = $sformatf("%s, list-8 offset %0d", picked.name, offset - part);
+    what = (part == 0) ? "at the smallest offset" : "one below it";
+    adaptive = env.pass_end(run, 0, 1'b1);
+    pe = env.pass_end(run, 0, env.adaptive_en);
+
+    // record and statistics of the specification, the metric from the model
+    want = '0;
+    want.status = ST_NOT_FOUND;
+    want.aborted = pe.line_abort[1];
+    want.reran = env.adaptive_en;
+    want.metric = pe.rec.metric;
+    stats = '0;
+    stats.passes = 1;
+    if (pe.line_abort[1]) begin
+      stats.aborts = 1;
+      stats.depth  = 32'(pe.last[1].info_before + pe.last[1].info);
+    end
+    if (env.adaptive_en) begin
+      stats.passes = 2;
+      stats.reruns = 1;
+    end
+    $display("margin_rerun: %s (cce %0d level %0d A %0d), %s, word %08h, mu %0d", run.name,
+             run.cand[0].first_cce, run.cand[0].level, run.cand[0].a, what, run.line[w],
+             channel_mu(run, 0));
+    ending = "not found";
+    if (pe.line_abort[1]) ending = "line abort";
+    $display("margin_rerun: list size 2 ends not found at the %s, smallest metric %0d", step_str(
+             adaptive.last[0]), adaptive.least[0]);
+    $display("margin_rerun: %s, %s at the %s", label, ending, step_str(pe.last[1]));
+
+    // the model against the specification
+    if (!reaches_end(adaptive, 0, walk.size()) || adaptive.found[0] || !adaptive.decoded[1])
+      tb_error("margin_rerun: the model's list-2 pass does not end not found and rerun");
+    if (pe.crc_abort[1] || pe.found[1] || (part == 0) != (pe.steps[1] == walk.size()) ||
+        (part == 1 && !pe.line_abort[1]))
+      tb_error($sformatf(
+               "margin_rerun %s %s: the model ends at the %s", label, what, step_str(pe.last[1])));
+    model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
+    spec  = {rec_str(want), ", ", stats_str(stats)};
+    if (pe.rec !== want || pe.stats != stats)
+      tb_error(
+          $sformatf(
+          "margin_rerun %s %s: the model gives %s, the specification %s", label, what, model, spec
+          ));
+
+    // the block against both
+    run_alone(run, {test_name, " ", what}, seen);
+    if (!env.act_rec.exists(env.g_total - 1)) begin
+      tb_error($sformatf("margin_rerun %s %s: record not read", label, what));
+      continue;
+    end
+    r = env.act_rec[env.g_total-1];
+    $display("margin_rerun: %s %s, record %s, %s", label, what, rec_str(r), stats_str(seen));
+    if (r !== want)
+      tb_error($sformatf(
+               "margin_rerun %s %s: record %s, expected %s", label, what, rec_str(r), rec_str(want)
+               ));
+    if (seen != stats)
+      tb_error($sformatf(
+               "margin_rerun %s %s: %s, expected %s", label, what, stats_str(seen), stats_str(stats)
+               ));
+  end
+endtask
+
 task automatic run_line_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -722,6 +1046,8 @@ task automatic run_line_test(string name, output bit handled, output string why)
     "line_low_snr": test_line_low_snr(why);
     "rerun_found": test_rerun_found(why);
     "line_last": test_line_last(why);
+    "line_least": test_line_least(why);
+    "margin_rerun": test_margin_rerun(why);
     "line_reset_words": test_line_reset_words(why);
     "abort_depth", "abort_depth36": test_abort_depth_levels(why);
     default: handled = 1'b0;
