@@ -307,7 +307,13 @@ simulation was run for this review.
        ``ht_search_seq`` drops its term ``!i_result.line_abort`` (a
        deliberate test bug, not a row of the mutant table), ``line_last``
        fails on the default build, because the list-2 pass is rerun and its
-       record is found with the rerun flag.
+       record is found with the rerun flag. ``margin_rerun`` takes a list-2
+       pass that reaches its end not found ahead of a list-8 rerun, which
+       ends on the line or reaches its end within it, and checks that only
+       the rerun counts in ``STAT_ABORTS`` and ``STAT_DEPTH``.
+       ``line_least`` takes a shortened code whose last check finds the
+       smallest metric off lane 0, with a few channel LLRs turned against
+       their sign, and checks that the line is judged on the smallest metric.
    * - 24
      - The new word format reinterprets every line word that the tests and the
        register header write. ``node_mix`` writes offset 24 and slope 288 at

@@ -453,6 +453,49 @@ the memory keeps to the conditions of the job bound.
        rate-0 node over the shortened positions, whose LLRs carry the +127
        of shortening, and no model pass that reached that node raised the
        smallest metric there.
+   * - ``line_least``
+     - ``line_least``
+     - Level-2 DCIs of A 72 (N 256, shortening) at 3 dB (sigma 0.5, LLR
+       scale 20). Their walk ends on the rate-0 node of leaves 224 to 255,
+       which adds a penalty per lane without a fork, so the smallest metric
+       of the list can leave lane 0 at the last check. On AWGN alone the
+       +127 of the shortened positions keeps every LLR of that node positive
+       and no lane pays there, so the test turns up to seven channel LLRs of
+       the candidate to full scale against their sign. They are drawn from
+       the noise seed among the positions that g alone combines into one LLR
+       of the last node. A candidate qualifies when the model, with the line
+       out of the way, reaches the last check with lane 0's metric above the
+       smallest metric M and finds the DCI. The flat offset is then the
+       smallest with ``256 M <= R``, which leaves lane 0's metric above the
+       line. The noise seed is the first from the case's, up to 256, with
+       such a candidate, and the test fails when there is none. The default
+       build runs the list-2 pass and the build without adaptive list the
+       list-8 pass, each candidate as a job of its own. The record must be
+       found with its RNTI index and payload and without the abort flag, and
+       ``STAT_PASSES``, ``STAT_RERUNS``, ``STAT_ABORTS`` and ``STAT_DEPTH``
+       must read 1, 0, 0 and 0. A line judged on lane 0's metric would end
+       the pass with a line abort. The model's record and statistics must
+       equal these values too.
+   * - ``margin_rerun``
+     - ``margin_rerun``
+     - Level-1 DCIs of A 20 (N 128, puncturing) at 3 dB (sigma 0.5, LLR
+       scale 6), sent to RNTIs that differ from the monitored one in bit 13
+       or 14. A list-2 pass keeps the path that flips such a late bit, and
+       the detection margin rejects it. The list-2 word is open and the
+       list-8 word flat. A candidate qualifies when the model of the adaptive
+       list ends its list-2 pass not found at the end, reruns it and finds
+       nothing at list size 8, and the smallest list-8 offset at which the
+       rerun reaches its last check, found by bisection, is above 0. The
+       noise seed is the first from the case's, up to 64, with such a
+       candidate. The candidate runs twice as a job of its own, at that
+       offset and one below it, where the rerun ends on the line before its
+       last check. The record must be not found with the rerun flag, and
+       with the abort flag only when the rerun ended on the line.
+       ``STAT_PASSES`` and ``STAT_RERUNS`` must read 2 and 1, and
+       ``STAT_ABORTS`` and ``STAT_DEPTH`` must count the rerun alone. The
+       build without adaptive list runs the same list-8 passes and must read
+       1 pass and no rerun. The model's records and statistics must equal
+       these values too.
 
 CCE fetch and cache tests
 -------------------------
