@@ -458,23 +458,27 @@ the memory keeps to the conditions of the job bound.
      - Level-2 DCIs of A 72 (N 256, shortening) at 3 dB (sigma 0.5, LLR
        scale 20). Their walk ends on the rate-0 node of leaves 224 to 255,
        which adds a penalty per lane without a fork, so the smallest metric
-       of the list can leave lane 0 at the last check. On AWGN alone the
+       M of the list can leave lane 0 at the last check. On AWGN alone the
        +127 of the shortened positions keeps every LLR of that node positive
        and no lane pays there, so the test turns up to seven channel LLRs of
        the candidate to full scale against their sign. They are drawn from
        the noise seed among the positions that g alone combines into one LLR
        of the last node. A candidate qualifies when the model, with the line
-       out of the way, reaches the last check with lane 0's metric above the
-       smallest metric M and finds the DCI. The flat offset is then the
-       smallest with ``256 M <= R``, which leaves lane 0's metric above the
-       line. The noise seed is the first from the case's, up to 256, with
-       such a candidate, and the test fails when there is none. The default
-       build runs the list-2 pass and the build without adaptive list the
-       list-8 pass, each candidate as a job of its own. The record must be
-       found with its RNTI index and payload and without the abort flag, and
-       ``STAT_PASSES``, ``STAT_RERUNS``, ``STAT_ABORTS`` and ``STAT_DEPTH``
-       must read 1, 0, 0 and 0. A line judged on lane 0's metric would end
-       the pass with a line abort. The model's record and statistics must
+       out of the way, reaches the last check with lane 0's metric above M.
+       The flat offset is then the smallest with ``256 M <= R``, which
+       leaves lane 0's metric above the line, so a line judged on lane 0
+       would end the pass with a line abort. The noise seed is the first
+       from the case's, up to 256, with such a candidate, and the test fails
+       when there is none. The first job takes a list-2 pass that finds its
+       DCI. Its record must be found with its RNTI index and payload and
+       without the abort flag, and ``STAT_PASSES``, ``STAT_RERUNS``,
+       ``STAT_ABORTS`` and ``STAT_DEPTH`` must read 1, 0, 0 and 0. The
+       second job opens the list-2 word and takes a list-8 rerun, whose
+       record must have the rerun flag and no abort flag, with 2 passes, 1
+       rerun, and the abort and depth of the list-2 pass when it ended on a
+       CRC abort. The build without adaptive list runs only the second job,
+       where the single list-8 pass must give 1, 0, 0 and 0. Each candidate
+       runs as a job of its own, and the model's record and statistics must
        equal these values too.
    * - ``margin_rerun``
      - ``margin_rerun``

@@ -763,122 +763,170 @@ endfunction
 // A pass whose smallest metric has left lane 0 at its last check. The codes are shortened, so
 // the walk ends on a rate-0 node, which adds a penalty per lane without a fork. The flat offset
 // is the smallest at which the smallest metric stays within the line there, and lane 0's metric
-// must lie above it, so the pass reaches its end and finds its DCI, where a line judged on lane
-// 0 would end it with a line abort. The default build takes the list-2 pass and the build
-// without adaptive list its list-8 pass.
+// must lie above it, so the pass reaches its end, where a line judged on lane 0 would end it
+// with a line abort. The first part takes a list-2 pass that finds its DCI. The second opens
+// the list-2 word and takes a list-8 rerun, and the build without adaptive list runs only the
+// second part, as its single list-8 pass. Job k of the case holds the DCIs and words of part k.
 task automatic test_line_least(output string why);
-  job_c list[$];
-  job_c picked;
-  walk_step_t walk[$];
-  pass_end_t pe;
-  record_t want;
-  record_t r;
-  job_stats_t stats;
-  job_stats_t seen;
-  string label;
-  string model;
-  string spec;
-  int s;
-  int w;
-  int offset;
-  int tx_index;
-  int mu;
+  job_c list [$];
+  int   parts[$];
+  int   g;
   env.load_vectors(list, why);
   if (why != "") return;
-  if (list.size() != 1 || list[0].tx.size() == 0) begin
-    why = $sformatf("%s: one job with DCIs is needed", env.vec_path);
+  if (list.size() != 2) begin
+    why = $sformatf("%s holds %0d jobs, two are needed", env.vec_path, list.size());
     return;
   end
-  foreach (list[0].cand[i]) begin
-    code_t code;
-    code = ht_ref_pkg::ref_code(int'(list[0].cand[i].a), int'(list[0].cand[i].level));
-    if (list[0].cand[i].level != list[0].cand[0].level || code.mode != RM_SHORTEN) begin
-      why = $sformatf("%s: candidate %0d is not a shortened code of the first level", env.vec_path,
-                      i);
+  g = int'(level_index(list[0].cand[0].level));
+  foreach (list[k]) begin
+    if (list[k].tx.size() == 0) begin
+      why = $sformatf("%s: job %0d needs DCIs", env.vec_path, k);
       return;
     end
-  end
-  s = env.adaptive_en ? 0 : 1;
-  w = LEVELS * s + int'(level_index(list[0].cand[0].level));
-  label = (s != 0) ? "list-8 pass" : "list-2 pass";
-  if (!list[0].line_given[w] || list[0].line[w][7:0] != 0) begin
-    why = $sformatf("%s: the job needs a flat word for the %s", env.vec_path, label);
-    return;
-  end
-  env.memory_for_bound();
-
-  // first noise seed and candidate that part the two metrics, with the DCI found
-  picked = null;
-  offset = 0;
-  tx_index = -1;
-  mu = 0;
-  for (int tries = 0; tries < 256 && picked == null; tries++) begin
-    job_c job;
-    job = reseeded(list[0], list[0].nseed + tries);
-    foreach (job.cand[i]) begin
-      int keep[$];
-      string name;
-      if (picked != null || tx_cand_of(job, i) < 0) continue;
-      env.tree_walk(job.cand[i], walk);
-      jam_last_step(job, i, walk[walk.size()-1]);
-      pe = env.pass_end(with_offset(job, w, 'hFFFE), i, env.adaptive_en);
-      if (!reaches_end(pe, s, walk.size()) || !pe.found[s] || pe.least[s] >= pe.lane0[s]) continue;
-      mu = channel_mu(job, i);
-      if (mu == 0) continue;
-      offset = (256 * int'(pe.least[s]) + mu - 1) / mu;
-      if (256 * int'(pe.lane0[s]) <= offset * mu) continue;
-      keep.push_back(i);
-      tx_index = tx_cand_of(job, i);
-      name = $sformatf("%s, noise seed %0d, candidate %0d", label, job.nseed, i);
-      picked = sub_job(with_offset(job, w, offset), keep, name);
+    foreach (list[k].cand[i]) begin
+      code_t code;
+      code = ht_ref_pkg::ref_code(int'(list[k].cand[i].a), int'(list[k].cand[i].level));
+      if (int'(level_index(list[k].cand[i].level)) != g || code.mode != RM_SHORTEN) begin
+        why = $sformatf(
+            "%s: job %0d candidate %0d is not a shortened code of the first level",
+            env.vec_path,
+            k,
+            i
+        );
+        return;
+      end
     end
   end
-  if (picked == null) begin
-    tb_error($sformatf("line_least: no noise seed within 256 parts the two metrics of a %s", label
-             ));
+  if (!list[0].line_given[g] || list[0].line[g][7:0] != 0 || !list[1].line_given[g] ||
+      list[1].line[g][31:16] != ht_ref_pkg::REF_LINE_OPEN || !list[1].line_given[LEVELS+g] ||
+      list[1].line[LEVELS+g][7:0] != 0) begin
+    why = $sformatf(
+        "%s: job 0 needs a flat list-2 word, job 1 the open list-2 word and a flat list-8 word",
+        env.vec_path
+    );
     return;
   end
+  if (env.adaptive_en) parts.push_back(0);
+  parts.push_back(1);
+  env.memory_for_bound();
 
-  // record and statistics of the specification, the metric from the model
-  pe = env.pass_end(picked, 0, env.adaptive_en);
-  want = '0;
-  want.status = ST_FOUND;
-  want.rnti_idx = RNTI_IDX_W'(tx_rnti_index(picked, picked.tx[tx_index]));
-  want.payload = picked.tx[tx_index].payload;
-  want.metric = pe.rec.metric;
-  stats = '0;
-  stats.passes = 1;
-  $display("line_least: %s (cce %0d level %0d A %0d), word %08h, mu %0d, R %0d at the %s",
-           picked.name, picked.cand[0].first_cce, picked.cand[0].level, picked.cand[0].a,
-           picked.line[w], mu, offset * mu, step_str(pe.last[s]));
-  $display("line_least: %s, 256 M %0d, 256 times lane 0's metric %0d", label,
-           256 * int'(pe.least[s]), 256 * int'(pe.lane0[s]));
+  foreach (parts[p]) begin
+    job_c picked;
+    walk_step_t walk[$];
+    pass_end_t pe;
+    record_t want;
+    record_t r;
+    job_stats_t stats;
+    job_stats_t seen;
+    string label;
+    string ending;
+    string model;
+    string spec;
+    int part;
+    int s;
+    int w;
+    int offset;
+    int tx_index;
+    int mu;
+    part = parts[p];
+    s = part;
+    w = LEVELS * s + g;
+    label = (part == 0) ? "list-2 pass" : (env.adaptive_en ? "list-8 rerun" : "list-8 pass");
 
-  // the model against the specification
-  if (!reaches_end(pe, s, walk.size()) || pe.line_abort[s])
-    tb_error({"line_least ", label, ": the model does not reach the end within the line"});
-  if (256 * int'(pe.least[s]) > offset * mu || 256 * int'(pe.lane0[s]) <= offset * mu)
-    tb_error($sformatf("line_least %s: R %0d does not part the two metrics", label, offset * mu));
-  model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
-  spec  = {rec_str(want), ", ", stats_str(stats)};
-  if (pe.rec !== want || pe.stats != stats)
-    tb_error($sformatf("line_least %s: the model gives %s, the specification %s", label, model, spec
-             ));
+    // first noise seed and candidate that part the two metrics
+    picked = null;
+    offset = 0;
+    tx_index = -1;
+    mu = 0;
+    for (int tries = 0; tries < 256 && picked == null; tries++) begin
+      job_c job;
+      job = reseeded(list[part], list[part].nseed + tries);
+      foreach (job.cand[i]) begin
+        int keep[$];
+        int t;
+        string name;
+        t = tx_cand_of(job, i);
+        if (picked != null || t < 0) continue;
+        env.tree_walk(job.cand[i], walk);
+        jam_last_step(job, i, walk[walk.size()-1]);
+        pe = env.pass_end(with_offset(job, w, 'hFFFE), i, env.adaptive_en);
+        if (!reaches_end(pe, s, walk.size()) || pe.least[s] >= pe.lane0[s]) continue;
+        if (part == 0 && !pe.found[0]) continue;
+        if (pe.found[s] && pe.rec.payload != job.tx[t].payload) continue;
+        mu = channel_mu(job, i);
+        if (mu == 0) continue;
+        offset = (256 * int'(pe.least[s]) + mu - 1) / mu;
+        if (256 * int'(pe.lane0[s]) <= offset * mu) continue;
+        keep.push_back(i);
+        tx_index = t;
+        name = $sformatf("%s, noise seed %0d, candidate %0d", label, job.nseed, i);
+        picked = sub_job(with_offset(job, w, offset), keep, name);
+      end
+    end
+    if (picked == null) begin
+      tb_error($sformatf("line_least: no noise seed within 256 parts the two metrics of a %s", label
+               ));
+      continue;
+    end
 
-  // the block against both
-  run_alone(picked, {test_name, " ", label}, seen);
-  if (!env.act_rec.exists(env.g_total - 1)) begin
-    tb_error($sformatf("line_least %s: record not read", label));
-    return;
+    // record and statistics of the specification, the status and metric from the model
+    pe = env.pass_end(picked, 0, env.adaptive_en);
+    env.tree_walk(picked.cand[0], walk);
+    want = '0;
+    want.status = ST_NOT_FOUND;
+    if (pe.found[s]) begin
+      want.status   = ST_FOUND;
+      want.rnti_idx = RNTI_IDX_W'(tx_rnti_index(picked, picked.tx[tx_index]));
+      want.payload  = picked.tx[tx_index].payload;
+    end
+    want.reran = part == 1 && env.adaptive_en;
+    want.metric = pe.rec.metric;
+    stats = '0;
+    stats.passes = 1;
+    if (want.reran) begin
+      stats.passes = 2;
+      stats.reruns = 1;
+      if (pe.crc_abort[0]) begin
+        stats.aborts = 1;
+        stats.depth  = 32'(pe.last[0].info_before + pe.last[0].info);
+      end
+    end
+    $display("line_least: %s (cce %0d level %0d A %0d), word %08h, mu %0d, R %0d at the %s",
+             picked.name, picked.cand[0].first_cce, picked.cand[0].level, picked.cand[0].a,
+             picked.line[w], mu, offset * mu, step_str(pe.last[s]));
+    ending = "not found";
+    if (pe.found[s]) ending = "found";
+    $display("line_least: %s, 256 M %0d, 256 times lane 0's metric %0d, %s", label,
+             256 * int'(pe.least[s]), 256 * int'(pe.lane0[s]), ending);
+
+    // the model against the specification
+    if (!reaches_end(pe, s, walk.size()) || pe.line_abort[s])
+      tb_error({"line_least ", label, ": the model does not reach the end within the line"});
+    if (256 * int'(pe.least[s]) > offset * mu || 256 * int'(pe.lane0[s]) <= offset * mu)
+      tb_error($sformatf("line_least %s: R %0d does not part the two metrics", label, offset * mu));
+    model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
+    spec  = {rec_str(want), ", ", stats_str(stats)};
+    if (pe.rec !== want || pe.stats != stats)
+      tb_error($sformatf(
+               "line_least %s: the model gives %s, the specification %s", label, model, spec));
+
+    // the block against both
+    run_alone(picked, {test_name, " ", label}, seen);
+    if (!env.act_rec.exists(env.g_total - 1)) begin
+      tb_error($sformatf("line_least %s: record not read", label));
+      continue;
+    end
+    r = env.act_rec[env.g_total-1];
+    $display("line_least: %s, record %s, %s", label, rec_str(r), stats_str(seen));
+    if (r !== want)
+      tb_error($sformatf("line_least %s: record %s, expected %s", label, rec_str(r), rec_str(want)
+               ));
+    if (r.aborted && !want.aborted)
+      tb_error({"line_least ", label, ": an abort, as if the line read lane 0's metric"});
+    if (seen != stats)
+      tb_error($sformatf("line_least %s: %s, expected %s", label, stats_str(seen), stats_str(stats)
+               ));
   end
-  r = env.act_rec[env.g_total-1];
-  $display("line_least: %s, record %s, %s", label, rec_str(r), stats_str(seen));
-  if (r !== want)
-    tb_error($sformatf("line_least %s: record %s, expected %s", label, rec_str(r), rec_str(want)));
-  if (r.status == ST_NOT_FOUND && r.aborted)
-    tb_error({"line_least ", label, ": a line abort, as if the line read lane 0's metric"});
-  if (seen != stats)
-    tb_error($sformatf("line_least %s: %s, expected %s", label, stats_str(seen), stats_str(stats)));
 endtask
 
 // A list-2 pass that reaches its end not found, because the detection margin rejects its crc
