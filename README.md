@@ -285,7 +285,9 @@ there too and reported by `make formal` without failing it; none is listed now.
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_pmsort` and `ht_ccecache` only, the run of `ht_crcsel` was stopped in its fourth routing pass, and the requirements ask for every unit in a release | a unit takes 45 to 90 minutes here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_ratercv` and `ht_sclcore` have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
-| `line_last` does not tell lane 0's metric from the smallest metric of the list at the last check, and its list-8 rerun follows a list-2 CRC abort, so it does not check the abort count after a list-2 pass that reached its end not found | the last step of its codes is an SPC node, whose fork leaves the best path on lane 0, and the test takes the first rerun that crosses at its last check, where with the open list-2 word a list-2 pass ends not found only when the detection margin rejects its CRC match; whether another test meets either case has not been checked |
+| No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
+| `ht_pmsort` compares all 120 pairs of the 16 children at every fork, where the requirements name a pruned sorting network | frozen leaves change the metrics between forks without a sort, so the parents are not in order at a fork, and the pruned network that assumed sorted parents let three children claim one slot (`doc/design_review.rst`, row 14); a pruning that holds without sorted parents has not been designed |
+| Clock enables are coarser than the plan: path lanes are enabled by list size, not by live paths, and the four PE groups are enabled for the whole pass, not by node size (`doc/search.rst`) | the enable fraction over the 36-candidate job meets its target with these enables; per-step PE group enables and live-path lane enables have not been built |
 | `ht_sclcore` cannot be laid out: it has 261,747 cells at the reduced size (PE 16, NMAX 256) and 181,932 at PE 8 and NMAX 128 | the copy crossbar between the eight path lanes inside `ht_sclpath` (about 99,700 cells at the reduced size, 229,500 at full size) has no module of its own and shrinks only with LIST; laying it out needs `ht_sclpath` split by PE column or a module for it, an architecture change that has not been made; as tops of their own, `ht_scllane` misses the port delays of `syn/constraint.sdc` by 18 to 82 ps on `i_sum_src` to `o_leaf` and `ht_sclnode` has 54,460 cells |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
