@@ -65,6 +65,9 @@ module ht_axi_mem
   wr_beat_t w_q[$];
   int wr_beat;
   wr_resp_t b_q[$];
+  bit ar_draw;
+  bit aw_draw;
+  bit w_draw;
 
   // registered outputs, held low through reset
   logic arready_r;
@@ -106,7 +109,9 @@ module ht_axi_mem
       if (i_arvalid && o_arready) begin
         rd_q.push_back('{i_araddr, int'(i_arlen) + 1, cycle + longint'(store.latency)});
       end
-      arready_r <= store.draw_high(MEM_AR);
+      // with ready_after_valid every ready waits for its valid, as the slowest legal slave
+      ar_draw = store.draw_high(MEM_AR);
+      arready_r <= ar_draw && (!store.ready_after_valid || (i_arvalid && !o_arready));
 
       if (o_rvalid && i_rready) begin
         rd_beat++;
@@ -120,7 +125,7 @@ module ht_axi_mem
           logic [AXI_ADDR_W-1:0] addr;
           addr = rd_q[0].addr + AXI_ADDR_W'(AXI_STRB_W * rd_beat);
           rvalid_r <= 1'b1;
-          o_rid <= '0;
+          o_rid <= store.draw_id();
           o_rdata <= store.peek_beat(addr);
           o_rresp <= store.range_resp(store.rd_err, addr);
           o_rlast <= (rd_beat == rd_q[0].beats - 1);
@@ -158,8 +163,8 @@ module ht_axi_mem
         if (resp != OKAY) store.wr_err_bursts++;
       end
       if (i_wvalid && o_wready) w_q.push_back('{i_wdata, i_wstrb});
-      awready_r <= store.draw_high(MEM_AW);
-      wready_r  <= store.draw_high(MEM_W);
+      aw_draw = store.draw_high(MEM_AW);
+      w_draw  = store.draw_high(MEM_W);
 
       while (aw_q.size() > 0 && w_q.size() > 0) begin
         wr_beat_t beat;
@@ -178,13 +183,19 @@ module ht_axi_mem
         end
       end
 
+      // AWREADY may wait for WVALID or early data, WREADY for AWVALID or an open address
+      awready_r <= aw_draw && (!store.ready_after_valid ||
+          (i_awvalid && !o_awready && (i_wvalid || w_q.size() > 0)));
+      wready_r <= w_draw && (!store.ready_after_valid ||
+          (i_wvalid && !o_wready && (i_awvalid || aw_q.size() > 0)));
+
       if (o_bvalid && i_bready) void'(b_q.pop_front());
       if (!(o_bvalid && !i_bready)) begin
         if (b_q.size() > 0 && !store.b_hold && cycle + 1 >= b_q[0].ready_at && store.draw_high(
                 MEM_B
             )) begin
           bvalid_r <= 1'b1;
-          o_bid <= '0;
+          o_bid <= store.draw_id();
           o_bresp <= b_q[0].resp;
         end else begin
           bvalid_r <= 1'b0;

@@ -16,6 +16,7 @@ package ht_tb_env_pkg;
     function new(virtual ht_tb_if vif);
       this.vif = vif;
       configure(1, 2);
+      ready_after_valid = 1'b0;
       write_busy = 1'b0;
       read_busy = 1'b0;
       vif.axil_awvalid = 1'b0;
@@ -33,6 +34,7 @@ package ht_tb_env_pkg;
 
     int unsigned rng;
     int gap_max;
+    bit ready_after_valid;
     bit write_busy;
     bit read_busy;
 
@@ -112,8 +114,8 @@ package ht_tb_env_pkg;
         if (w_gap > 0) w_gap--;
       end
       while (vif.rst_n) begin
-        if (b_gap == 0) vif.axil_bready <= 1'b1;
-        else b_gap--;
+        if (b_gap > 0) b_gap--;
+        else if (!ready_after_valid || vif.axil_bvalid) vif.axil_bready <= 1'b1;
         @(posedge vif.clk);
         if (!vif.rst_n) begin
           abort();
@@ -160,8 +162,8 @@ package ht_tb_env_pkg;
         end
       end
       while (vif.rst_n) begin
-        if (r_gap == 0) vif.axil_rready <= 1'b1;
-        else r_gap--;
+        if (r_gap > 0) r_gap--;
+        else if (!ready_after_valid || vif.axil_rvalid) vif.axil_rready <= 1'b1;
         @(posedge vif.clk);
         if (!vif.rst_n) begin
           abort();

@@ -100,6 +100,9 @@ package ht_tb_pkg;
     int low_pct[MEM_CHANNELS];
     int low_run_max;
     bit b_hold;
+    bit ready_after_valid;
+    bit random_ids;
+    int unsigned id_rng;
     err_range_t rd_err[$];
     err_range_t wr_err[$];
     int unsigned rng;
@@ -120,6 +123,9 @@ package ht_tb_pkg;
       foreach (low_run[i]) low_run[i] = 0;
       low_run_max = 0;
       b_hold = 1'b0;
+      ready_after_valid = 1'b0;
+      random_ids = 1'b0;
+      id_rng = seed ^ 32'h1b87_3593;
       rd_err.delete();
       wr_err.delete();
       rng = seed ^ 32'h5bd1_e995;
@@ -163,6 +169,11 @@ package ht_tb_pkg;
           return ranges[i].resp;
       end
       return OKAY;
+    endfunction
+
+    // response ID, zero unless random_ids is set
+    function logic [AXI_ID_W-1:0] draw_id();
+      return random_ids ? AXI_ID_W'(next_rand(id_rng)) : '0;
     endfunction
 
     function bit draw_high(int ch);
