@@ -25,12 +25,16 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        memory-side valid is low with a set probability per channel (default
        50 %), optionally with at most one low cycle in a row. Read and write
        errors are injected by address range, per 16-byte beat. An errored
-       write burst is not stored. Write responses can be held back.
+       write burst is not stored. Write responses can be held back. Two
+       options serve the port rule tests: readies that rise only in the cycle
+       after their valid (``AWREADY`` and ``WREADY`` also wait for the other
+       write channel or for an open burst), and random ``RID`` and ``BID``.
    * - AXI4-Lite host
      - ``ht_tb_env_pkg.sv`` (``host_c``)
      - Write with strobes and read, each with random gaps before the address,
        data and response handshakes (AW before W, W before AW or both
-       together). Any ``AxPROT`` can be given.
+       together). Any ``AxPROT`` can be given. ``BREADY`` and ``RREADY`` can
+       be held until the response is valid.
    * - Channel plant
      - ``ht_tb_pkg.sv`` (``plant_job``)
      - Builds the CORESET of a job from a vector file: CCEs 0 to the highest
@@ -648,6 +652,96 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - Six random jobs a test (163 to 216 candidates), each drawn on its own
        seed, with random memory, host and reader timing as for the random
        tests.
+
+Port rule tests
+---------------
+
+These tests check rules of *Houting-SCL interface* that the other tests leave
+open, on both builds. Records are checked as in the decode tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Vectors
+     - Covers
+   * - ``ready_after_valid``
+     - ``smoke``, ``jobs2``
+     - The memory raises ``ARREADY``, ``AWREADY`` and ``WREADY`` only in the
+       cycle after their valid, ``AWREADY`` also waits for ``WVALID`` or
+       data taken ahead of the address, and ``WREADY`` for ``AWVALID`` or an
+       open burst. The host raises ``BREADY`` and ``RREADY`` only after the
+       response is valid. A port that waits for a ready before its valid
+       hangs, and the watchdog (600,000 cycles) ends the test. Every channel
+       must have carried a transfer and no model ready may rise alone. An
+       unmapped access and a write to a read-only register are made under
+       the same host.
+   * - ``response_ids``
+     - ``smoke``, ``ratematch``
+     - Every read beat and write response carries a random ID, which the
+       master must ignore. At least one non-zero ID must be seen.
+   * - ``target36_found``
+     - ``target36``
+     - The job and memory of ``target36``, with its two DCIs checked against
+       their payloads although they were sent with noise. Both must be found
+       with their RNTI index and payload, and the job must end within 22,000
+       cycles.
+   * - ``axil_low_bits``
+     - none
+     - Address bits 1:0 set to 1, 2 and 3 on reads and writes of ``ID``,
+       ``IRQ_ENABLE``, an unmapped offset, ``RING_WR`` and job word 15, which
+       must answer as at the aligned offset. The ring registers, every
+       staging word and the doorbell are written with bits 1:0 set, and the
+       job must run with its records as staged.
+   * - ``doorbell_no_strobe``
+     - none
+     - A doorbell with every strobe clear is answered OKAY and queues nothing
+       (``STATUS``, ``RING_RSV`` and the ring stay unchanged for 300 cycles),
+       both with the queue empty and beside a running job. A doorbell with one
+       strobe set then queues the job staged before it.
+   * - ``reset_first_access``
+     - none
+     - Eight resets: idle, with read bursts in flight, with record write
+       responses held and with an AXI4-Lite write and read response waiting,
+       each released once with a write and once with a read presented in the
+       first cycle. That address must be taken in the first cycle, the access
+       must be answered OKAY and ``STATUS``, ``RING_SIZE`` and ``IRQ_STATUS``
+       must read their reset values. A job runs after the last reset.
+   * - ``ring_rd_strobes``
+     - none
+     - Six jobs of 48 config-error candidates fill a ring of 300 records
+       (``RING_WR`` 288). ``RING_RD`` is written through byte 0 alone
+       (0x20 taken) and byte 1 alone (0x120 taken), then with a byte 1 that
+       merges to a value past ``RING_WR`` (refused) and with no strobe (no
+       change). A job then runs in the freed room.
+   * - ``same_register``
+     - none
+     - A write and a read of ``IRQ_ENABLE`` and of ``RING_BASE_LO`` presented
+       together or up to two cycles apart, 18 times each. The read must return
+       the value before or after the write, and the register must then hold
+       the written value.
+   * - ``status_wait``
+     - none
+     - A job queued while the ring is full, then given room by a ``RING_RD``
+       write. A ``STATUS`` read whose address is taken 8 or more cycles after
+       the doorbell's write response must read 0x11 (one job queued, waiting
+       for room), and one 8 or more cycles after the ``RING_RD`` write must
+       have bit 4 clear.
+   * - ``llr_min``
+     - ``llr_min``
+     - At LLR scale 16, DCIs with repetition, puncturing and shortening at
+       Es/N0 3.1 dB, where about one coded bit of a DCI in twelve reads -32,
+       and a noise-only job at sigma 1.0. Each job runs beside a copy at
+       another base in which every -32 is replaced by -31, and the two must
+       give equal records. At least 100 LLRs must be -32, at least two
+       records found, and the model must give another record for some
+       candidate when those LLRs read -30, so the LLRs at -32 decide records.
+   * - ``shared_beat_error``
+     - ``target36``
+     - ``SLVERR`` or ``DECERR`` (by seed) on the beat that holds the end of
+       one CCE and the start of the next, chosen so that candidates lie on
+       each CCE alone. Every candidate on either CCE gets a bus-error record,
+       the others are decoded as the model says and ``ERROR`` is read set.
 
 Register header
 ---------------
