@@ -1,4 +1,4 @@
-// handshakes seen at the ports, for the tests below
+// port handshake counts
 int valid_waits[5];
 int ready_alone[5];
 int ids_returned;
@@ -21,7 +21,7 @@ initial begin
   rst_n_before   = 1'b1;
 end
 
-// channels AR, AW and W of the master, then B and R of the register slave
+// master AR, AW and W, then register B and R
 always @(posedge clk) begin
   logic [4:0] valid;
   logic [4:0] ready;
@@ -35,7 +35,7 @@ always @(posedge clk) begin
     end
   end
 
-  // handshakes of the first cycle after a reset
+  // handshakes in the first cycle after reset
   if (tbif.rst_n && !rst_n_before) begin
     first_releases++;
     first_aw_taken = tbif.axil_awvalid && tbif.axil_awready;
@@ -45,9 +45,8 @@ always @(posedge clk) begin
   rst_n_before = tbif.rst_n;
 end
 
-// Every ready of the memory and of the host rises only in the cycle after its valid, and AWREADY
-// and WREADY also wait for the other write channel. A master or slave that waits for a ready
-// before it raises a valid hangs here and the watchdog ends the test.
+// every model ready waits for its valid, so a port that waits for a ready before raising its
+// valid hangs until the watchdog
 task automatic test_ready_after_valid(output string why);
   job_c list[$];
   logic [31:0] data;
@@ -79,7 +78,7 @@ task automatic test_ready_after_valid(output string why);
   end
 endtask
 
-// read data and write responses carry random IDs, which the master must ignore
+// random response IDs
 task automatic test_response_ids(output string why);
   job_c list[$];
   load_vector_list(list, why);
@@ -91,7 +90,7 @@ task automatic test_response_ids(output string why);
   if (ids_returned == 0) tb_error("no response carried a non-zero ID");
 endtask
 
-// the 36-candidate job of the cycle target, with both of its DCIs found with their payloads
+// target36 with both DCIs checked against their payloads
 task automatic test_target36_found(output string why);
   int sent;
   env.sent_noisy = 1'b1;
@@ -104,7 +103,7 @@ task automatic test_target36_found(output string why);
              ));
 endtask
 
-// address bits 1:0 of both register channels are ignored
+// address bits 1:0 on both register channels
 task automatic test_axil_low_bits(output string why);
   job_c job;
   logic [1:0] resp;
@@ -126,7 +125,7 @@ task automatic test_axil_low_bits(output string why);
                  "job word 15 at offset %0d", b));
   end
 
-  // ring, staging words and doorbell through addresses with low bits set
+  // ring, staging and doorbell at offsets 1 to 3
   env.reg_write(REG_RING_BASE_LO | 12'h1, RING_AT[31:0], OKAY, 4'hF, "RING_BASE_LO at offset 1");
   env.reg_write(REG_RING_BASE_HI | 12'h2, {24'h0, RING_AT[39:32]}, OKAY, 4'hF,
                 "RING_BASE_HI at offset 2");
@@ -151,7 +150,7 @@ task automatic test_axil_low_bits(output string why);
   env.check_quiet(test_name);
 endtask
 
-// a doorbell with every strobe clear queues nothing and keeps the staged words
+// doorbell with no strobe
 task automatic test_doorbell_no_strobe(output string why);
   job_c first;
   job_c second;
@@ -169,12 +168,12 @@ task automatic test_doorbell_no_strobe(output string why);
   env.reg_expect(REG_RING_RSV, 0, "RING_RSV after a doorbell with no strobe");
   if (env.g_issued != 0) tb_error("records written after a doorbell with no strobe");
 
-  // one strobe is a doorbell, and the words staged before still count
+  // one strobe rings for the words staged before
   env.host.write(REG_DOORBELL, 32'h0, 4'b0100, resp);
   if (resp !== OKAY) tb_error($sformatf("doorbell with strobe 2 answered %s", env.resp_name(resp)));
   else env.accept_job(first);
 
-  // the same with a job running and its write responses held
+  // again beside a running job
   env.mem.b_hold = 1'b1;
   env.wait_b_waiting("first job");
   second = env.config_job(7, 1);
@@ -194,9 +193,7 @@ task automatic test_doorbell_no_strobe(output string why);
   env.check_quiet(test_name);
 endtask
 
-// An address in the first cycle after every kind of reset: idle, with read bursts in flight, with
-// record responses held and during a register access. Each is released once with a write and
-// once with a read presented, and the address must be taken in that cycle.
+// an address presented in the first cycle after each kind of reset must be taken in that cycle
 task automatic release_with_access(bit write, string what);
   logic [1:0] resp;
   logic [31:0] data;
@@ -290,7 +287,7 @@ task automatic test_reset_first_access(output string why);
         ar_done = 1'b0;
         waited  = 0;
 
-        // both responses are left waiting for their readies
+        // leave both responses waiting
         while (!(aw_done && w_done && ar_done) && waited < 100) begin
           @(posedge clk);
           if (tbif.axil_awvalid && tbif.axil_awready) aw_done = 1'b1;
@@ -315,14 +312,14 @@ task automatic test_reset_first_access(output string why);
     if (errors > 0) return;
   end
 
-  // normal work after the last reset
+  // a job after the last reset
   env.set_ring(RING_AT, 64);
   env.set_irq_enable(2'b11);
   env.run_config_job(env.config_job(10), "job after the resets");
   env.check_quiet(test_name);
 endtask
 
-// STATUS read at least 8 cycles after the write response of an access must show its effect
+// STATUS read 8 or more cycles after an access response
 task automatic status_after(longint from, logic [31:0] value, logic [31:0] mask, string what);
   logic [31:0] data;
   logic [ 1:0] resp;
@@ -343,8 +340,7 @@ task automatic status_after(longint from, logic [31:0] value, logic [31:0] mask,
   tb_error($sformatf("%s: no STATUS read 8 cycles after", what));
 endtask
 
-// the ring-wait bit of STATUS within 8 cycles of the doorbell that queues a job short of ring
-// room, and of the RING_RD write that gives it room
+// ring-wait bit after the doorbell and after the RING_RD write that frees room
 task automatic test_status_wait(output string why);
   job_c filler;
   job_c waiting;
@@ -365,7 +361,7 @@ task automatic test_status_wait(output string why);
   env.check_quiet(test_name);
 endtask
 
-// byte strobes on RING_RD, with indices above 255 on a ring of 300 records
+// RING_RD strobes with indices above 255
 task automatic test_ring_rd_strobes(output string why);
   why = "";
   env.set_ring(RING_AT, 300);
@@ -380,7 +376,7 @@ task automatic test_ring_rd_strobes(output string why);
   env.reg_expect(REG_RING_WR, 32'd288, "RING_WR after six jobs");
   for (longint g = 0; g < 288; g++) env.check_record(g);
 
-  // byte 0 alone, then byte 1 alone, then a merged value past RING_WR and no strobe
+  // byte 0, byte 1, a merge past RING_WR, no strobe
   env.reg_write(REG_RING_RD, 32'h0000_0120, OKAY, 4'b0001, "RING_RD byte 0");
   env.reg_expect(REG_RING_RD, 32'h0000_0020, "RING_RD after byte 0");
   env.reg_write(REG_RING_RD, 32'hFFFF_0100, OKAY, 4'b0010, "RING_RD byte 1");
@@ -394,14 +390,13 @@ task automatic test_ring_rd_strobes(output string why);
   env.ring_rd = 288;
   env.note_room();
 
-  // the ring takes another job in the freed room
+  // a job in the freed room
   env.set_irq_enable(2'b11);
   env.run_config_job(env.config_job(40, 2), "job after the strobed reads");
   env.check_quiet(test_name);
 endtask
 
-// a read and a write of one register presented together return the value before or after the
-// write
+// read and write of one register together
 task automatic test_same_register(output string why);
   logic [AXIL_ADDR_W-1:0] regs[2];
   logic [31:0] masks[2];
@@ -452,8 +447,7 @@ task automatic test_same_register(output string why);
            old_reads, new_reads);
 endtask
 
-// LLRs of -32 are read as -31: every job and a copy with each -32 replaced by -31 give the same
-// records, and both match the model
+// -32 read as -31, against a copy with every -32 at -31
 task automatic test_llr_min(output string why);
   job_c list[$];
   job_c jobs[$];
@@ -480,8 +474,7 @@ task automatic test_llr_min(output string why);
       end
     end
 
-    // the same positions one step further in must change a record of the model, or a design
-    // that reads -32 as it stands could pass
+    // the model must show that these LLRs decide some record
     env.expect_job(copy);
     env.expect_job(nearer);
     foreach (copy.exp_rec[i]) if (copy.exp_rec[i] != nearer.exp_rec[i]) changed++;
@@ -525,8 +518,7 @@ task automatic test_llr_min(output string why);
   if (found < 2) tb_error($sformatf("%0d found records", found));
 endtask
 
-// a read error on a beat that holds the end of one CCE and the start of the next reports every
-// candidate on either CCE as a bus error
+// read error on a beat shared by two CCEs
 task automatic test_shared_beat_error(output string why);
   job_c list[$];
   job_c job;
@@ -538,7 +530,7 @@ task automatic test_shared_beat_error(output string why);
   env.load_vectors(list, why);
   if (why != "") return;
   job = list[0];
-  // the lowest CCE boundary inside a beat with candidates on either side alone and others clear
+  // lowest CCE boundary inside a beat with candidates on each side
   cce = -1;
   for (int c = 0; c < 255 && cce < 0; c++) begin
     first_only = 0;
@@ -546,14 +538,14 @@ task automatic test_shared_beat_error(output string why);
     decoded = 0;
     if ((job.base + AXI_ADDR_W'(CCE_BYTES * (c + 1))) % 16 == 0) continue;
     foreach (job.cand[i]) begin
-      int f;
-      int l;
-      f = int'(job.cand[i].first_cce);
-      l = f + int'(job.cand[i].level) - 1;
+      int first;
+      int last;
+      first = int'(job.cand[i].first_cce);
+      last  = first + int'(job.cand[i].level) - 1;
       if (!cand_is_valid(job.cand[i])) continue;
-      if (f <= c && l == c) first_only++;
-      else if (f == c + 1) second_only++;
-      else if (l < c || f > c + 1) decoded++;
+      if (first <= c && last == c) first_only++;
+      else if (first == c + 1) second_only++;
+      else if (last < c || first > c + 1) decoded++;
     end
     if (first_only > 0 && second_only > 0 && decoded > 0) cce = c;
   end
