@@ -714,6 +714,15 @@ open, on both builds. Records are checked as in the decode tests.
        (0x20 taken) and byte 1 alone (0x120 taken), then with a byte 1 that
        merges to a value past ``RING_WR`` (refused) and with no strobe (no
        change). A job then runs in the freed room.
+   * - ``ring_rd_race``
+     - none
+     - 26 jobs of one config-error candidate on a 16-record ring, each with
+       its write response held. A ``RING_RD`` write that releases the record
+       is presented while the response is let go 6 cycles before to 6 cycles
+       after it. A write taken OKAY must have its response after the record's,
+       and a write refused with SLVERR must have had its address and data
+       taken no later than one cycle after the record's response. Both
+       answers must occur.
    * - ``same_register``
      - none
      - A write and a read of ``IRQ_ENABLE`` and of ``RING_BASE_LO`` presented

@@ -396,6 +396,84 @@ task automatic test_ring_rd_strobes(output string why);
   env.check_quiet(test_name);
 endtask
 
+// RING_RD write over a record whose write response lands around it
+task automatic test_ring_rd_race(output string why);
+  int taken;
+  int refused;
+  why = "";
+  taken = 0;
+  refused = 0;
+  env.set_ring(RING_AT, 16);
+  env.set_irq_enable(2'b00);
+  env.mem.set_low_pct(0);
+  env.mem.b_delay = 0;
+  for (int trial = 0; trial < 26; trial++) begin
+    job_c job;
+    logic [1:0] resp;
+    longint record;
+    longint landed;
+    longint presented;
+    int release_at;
+    record = env.g_total;
+    release_at = 2 + trial % 13;
+    env.mem.b_hold = 1'b1;
+    job = env.config_job(1);
+    env.stage_job(job);
+    env.doorbell(job, OKAY, $sformatf("trial %0d", trial));
+    env.wait_b_waiting($sformatf("trial %0d", trial));
+    fork
+      begin
+        env.wait_cycles(release_at);
+        @(negedge clk);
+        env.mem.b_hold = 1'b0;
+      end
+      begin
+        env.wait_cycles(8);
+        env.host.write(REG_RING_RD, 32'(env.ring_index(record + 1)), 4'hF, resp, 0);
+      end
+    join
+    env.wait_until_done(record + 1, $sformatf("trial %0d", trial));
+    landed = env.rec_done_cycle[record];
+    presented = (env.host.last_aw_cycle > env.host.last_w_cycle) ? env.host.last_aw_cycle :
+        env.host.last_w_cycle;
+
+    // taken only for a response that has landed, refused only for one still to land
+    $display("%s: trial %0d, address and data at %0d, response at %0d, record answered at %0d, %s",
+             test_name, trial, presented, env.host.last_b_cycle, landed, env.resp_name(resp));
+    if (resp === OKAY) begin
+      taken++;
+      if (landed > env.host.last_b_cycle)
+        tb_error($sformatf(
+                 "trial %0d: RING_RD taken at cycle %0d over a record answered at %0d",
+                 trial,
+                 env.host.last_b_cycle,
+                 landed
+                 ));
+    end else if (resp === SLVERR) begin
+      refused++;
+      if (landed + 1 < presented)
+        tb_error($sformatf(
+                 "trial %0d: RING_RD written at cycle %0d refused, record answered at %0d",
+                 trial,
+                 presented,
+                 landed
+                 ));
+      env.reg_write(REG_RING_RD, 32'(env.ring_index(record + 1)), OKAY, 4'hF, "RING_RD again");
+    end else begin
+      tb_error($sformatf("trial %0d: RING_RD answered %s", trial, env.resp_name(resp)));
+    end
+    env.check_record(record);
+    env.g_read = record + 1;
+    env.g_freed = record + 1;
+    env.g_freed_sent = record + 1;
+    env.ring_rd = env.ring_index(record + 1);
+    env.note_room();
+  end
+  $display("%s: %0d writes taken, %0d refused", test_name, taken, refused);
+  if (taken == 0 || refused == 0) tb_error("the race did not give both answers");
+  env.check_quiet(test_name);
+endtask
+
 // read and write of one register together
 task automatic test_same_register(output string why);
   logic [AXIL_ADDR_W-1:0] regs[2];
@@ -583,6 +661,7 @@ task automatic run_port_test(string name, output bit handled, output string why)
     "same_register": test_same_register(why);
     "status_wait": test_status_wait(why);
     "ring_rd_strobes": test_ring_rd_strobes(why);
+    "ring_rd_race": test_ring_rd_race(why);
     "llr_min": test_llr_min(why);
     "shared_beat_error": test_shared_beat_error(why);
     default: handled = 1'b0;
