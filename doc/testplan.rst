@@ -198,6 +198,11 @@ Register and bus tests
      - Four jobs held by ring room, ``STATUS`` counts and the ring-wait bit,
        staging, doorbell and ring size refused with the queue full, and each
        released batch of records starting exactly the next job.
+   * - ``status_wait``
+     - A job waiting for ring room behind a full ring is given room by a
+       ``RING_RD`` write while the running job is done one to four cycles
+       after it. ``STATUS`` read nine cycles after the write's response must
+       have bit 4 clear, and the test fails if the job done misses that window.
    * - ``queue_config``
      - Two jobs staged and queued with other bases, counts, RNTI counts and
        candidates while a 40-candidate job runs with its write responses held.
@@ -776,7 +781,7 @@ open, on both builds. Records are checked as in the decode tests.
        together or up to two cycles apart, 18 times each. The read must return
        the value before or after the write, and the register must then hold
        the written value.
-   * - ``status_wait``
+   * - ``status_timing``
      - none
      - A job queued while the ring is full, then given room by a ``RING_RD``
        write. A ``STATUS`` read whose address is taken 8 or more cycles after

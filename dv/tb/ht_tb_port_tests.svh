@@ -341,7 +341,7 @@ task automatic status_after(longint from, logic [31:0] value, logic [31:0] mask,
 endtask
 
 // ring-wait bit after the doorbell and after the RING_RD write that frees room
-task automatic test_status_wait(output string why);
+task automatic test_status_timing(output string why);
   job_c filler;
   job_c waiting;
   why = "";
@@ -659,7 +659,7 @@ task automatic run_port_test(string name, output bit handled, output string why)
     "doorbell_no_strobe": test_doorbell_no_strobe(why);
     "reset_first_access": test_reset_first_access(why);
     "same_register": test_same_register(why);
-    "status_wait": test_status_wait(why);
+    "status_timing": test_status_timing(why);
     "ring_rd_strobes": test_ring_rd_strobes(why);
     "ring_rd_race": test_ring_rd_race(why);
     "llr_min": test_llr_min(why);
