@@ -271,7 +271,9 @@ Only one fork is in flight. With three cycles in the sorter and one in
 ``o_done`` until the next node reaches cycle t + 3. Outputs of lanes that hold
 no path are meaningless but never unknown, because ignored inputs are replaced
 at the load. The datapath flops sit behind ``ht_clkgate`` and are clocked only
-from ``i_load`` until the last answer.
+from ``i_load`` until the last answer. The magnitudes, compares and ranks of
+each lane (cycles t to t + 2) are held in an ``ht_sclrank`` of their own, which
+runs on the gated clock of the unit.
 
 
 Verification

@@ -20,15 +20,15 @@ pass: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-step: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-pass: read_slang -D FV_PASS --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+step: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+pass: read_slang -D FV_PASS --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 prep -top fv_decode
 cutpoint -blackbox -noscopeinfo
 cutpoint -noscopeinfo w:u_core.u_line.cut_*
 cutpoint -noscopeinfo w:u_sort.pm_r w:u_sort.child_pm_r
 cutpoint -noscopeinfo w:u_crc.syndrome_r w:u_crc.mask_r w:u_crc.decode_on_r w:u_crc.decode_pos_r w:u_crc.decode_row_r w:u_crc.decode_bits_r w:u_crc.check_row_r w:u_crc.check_onehot_r w:u_crc.check_parity_r w:u_crc.check_rnti_r w:u_crc.check_bits_r w:u_crc.first_r w:u_crc.cand_any_r w:u_crc.cand_lane_r w:u_crc.cand_rnti_r w:u_crc.cand_pm_r w:u_crc.cand_limit_r
-cutpoint -noscopeinfo w:u_core.u_node.mag_r w:u_core.u_node.hard_r w:u_core.u_node.first_r w:u_core.u_node.beta_r w:u_core.u_node.pos_r w:u_core.u_node.qmag_r w:u_core.u_node.flip_r w:u_core.u_node.pen0_r w:u_core.u_node.pen1_r w:u_core.u_node.info_r
+cutpoint -noscopeinfo w:u_core.u_node.g_rank*.u_rank.mag_r w:u_core.u_node.hard_r w:u_core.u_node.g_rank*.u_rank.first_r w:u_core.u_node.beta_r w:u_core.u_node.pos_r w:u_core.u_node.qmag_r w:u_core.u_node.flip_r w:u_core.u_node.pen0_r w:u_core.u_node.pen1_r w:u_core.u_node.info_r
 cutpoint -noscopeinfo w:u_core.u_seq.role_cur_r w:u_core.u_seq.role_nxt_r w:u_core.u_seq.node_roles_r w:u_core.u_path.ptr_r w:u_core.pen0_r w:u_core.pen1_r w:u_core.bits_r
 opt_clean
 
@@ -41,6 +41,7 @@ $HT_ROOT/rtl/ht_sclsum.sv
 $HT_ROOT/rtl/ht_scllane.sv
 $HT_ROOT/rtl/ht_sclpath.sv
 $HT_ROOT/rtl/ht_sclseq.sv
+$HT_ROOT/rtl/ht_sclrank.sv
 $HT_ROOT/rtl/ht_sclnode.sv
 $HT_ROOT/formal/fv_sclline.sv
 $HT_ROOT/rtl/ht_sclcore.sv

@@ -37,6 +37,7 @@ module ht_sclnode
   localparam int MAG_W = LLR_W - 1;
   localparam int POS_W = $clog2(NODE_BITS_MAX);
   localparam int PAIRS = NODE_BITS_MAX * (NODE_BITS_MAX - 1) / 2;
+  localparam int RANK_FLOPS = NODE_BITS_MAX * MAG_W + PAIRS;
 
   // forks never reach past the eighth least reliable position
   localparam int RANKED = LIST;
@@ -46,19 +47,6 @@ module ht_sclnode
   typedef logic [NODE_BITS_MAX-1:0] bits_t;
   typedef logic [RANKED-1:0][POS_W-1:0] ranked_pos_t;
   typedef logic [RANKED-1:0][MAG_W-1:0] ranked_mag_t;
-
-  function automatic int pair_index(input int i, input int j);
-    return i * (2 * NODE_BITS_MAX - i - 1) / 2 + j - i - 1;
-  endfunction
-
-  function automatic logic [POS_W-1:0] count_ones(input bits_t flags);
-    logic [NODE_BITS_MAX-1:0][POS_W:0] part;
-    for (int i = 0; i < NODE_BITS_MAX; i++) part[i] = (POS_W + 1)'(flags[i]);
-    for (int step = 1; step < NODE_BITS_MAX; step = 2 * step) begin
-      for (int i = 0; i + step < NODE_BITS_MAX; i = i + 2 * step) part[i] = part[i] + part[i+step];
-    end
-    return part[0][POS_W-1:0];
-  endfunction
 
   // u = beta G, bits above the node size are zero and stay zero
   function automatic bits_t polar_transform(input bits_t beta);
@@ -101,12 +89,8 @@ module ht_sclnode
   logic [2:0] size_log;
   logic [NODE_BITS_W-1:0] size;
   logic [FORK_W-1:0] last_idx;
-  logic [LIST-1:0][NODE_BITS_MAX-1:0][MAG_W-1:0] mag_r;
   bits_t [LIST-1:0] hard_r;
-  logic [LIST-1:0][PAIRS-1:0] first;
-  logic [LIST-1:0][PAIRS-1:0] first_r;
 
-  logic [LIST-1:0][NODE_BITS_MAX-1:0][POS_W-1:0] rank;
   ranked_pos_t [LIST-1:0] rank_pos;
   ranked_mag_t [LIST-1:0] rank_mag;
   bits_t [LIST-1:0] least_onehot;
@@ -146,8 +130,8 @@ module ht_sclnode
   // the penalties fill 7 and 9 of their 16 bits, so synthesis keeps 16 fewer flops a lane
   ht_clkgate #(
       .FLOPS($bits(
-          {mag_r, hard_r, first_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}
-      ) - LIST * (2 * PM_W - 16))
+          {hard_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}
+      ) + LIST * RANK_FLOPS - LIST * (2 * PM_W - 16))
   ) u_node_gate (
       .i_clk (i_clk),
       .i_en  (node_en),
@@ -198,60 +182,34 @@ module ht_sclnode
     end
   end
 
-  // stage 1, magnitudes and hard decisions
-  // entries past the node and lanes without a path take the largest magnitude, so they rank behind
-  // every position of the node and never carry an x from the core
+  // stage 1, hard decisions
   always_ff @(posedge node_clk) begin
     if (i_load) begin
       for (int l = 0; l < LIST; l++) begin
         for (int i = 0; i < NODE_BITS_MAX; i++) begin
           logic keep;
           keep = i_lane_on[l] && NODE_BITS_W'(i) < size;
-          mag_r[l][i]  <= keep ? i_llr[l][i][MAG_W-1:0] : '1;
           hard_r[l][i] <= keep && i_llr[l][i][LLR_W-1] && i_llr[l][i][MAG_W-1:0] != '0;
         end
       end
     end
   end
 
-  // stage 2, every pair of positions, i before j (i < j) when its magnitude is not larger
-  for (genvar l = 0; l < LIST; l++) begin : g_lane
-    for (genvar i = 0; i < NODE_BITS_MAX; i++) begin : g_row
-      for (genvar j = i + 1; j < NODE_BITS_MAX; j++) begin : g_col
-        assign first[l][pair_index(i, j)] = mag_r[l][i] <= mag_r[l][j];
-      end
-    end
-  end
-
-  always_ff @(posedge node_clk) begin
-    if (load_r) first_r <= first;
-  end
-
-  // stage 3, rank of every position and the eight least reliable
+  // magnitudes, pair compares in stage 2, ranks in stage 3
   for (genvar l = 0; l < LIST; l++) begin : g_rank
-    always_comb begin
-      for (int i = 0; i < NODE_BITS_MAX; i++) begin
-        bits_t beaten_by;
-        for (int other = 0; other < NODE_BITS_MAX; other++) begin
-          if (other < i) beaten_by[other] = first_r[l][pair_index(other, i)];
-          else if (other > i) beaten_by[other] = !first_r[l][pair_index(i, other)];
-          else beaten_by[other] = 1'b0;
-        end
-        rank[l][i] = count_ones(beaten_by);
-      end
+    ht_sclrank u_rank (
+        .i_clk    (node_clk),
+        .i_load   (i_load),
+        .i_compare(load_r),
+        .i_lane_on(i_lane_on[l]),
+        .i_size   (size),
+        .i_llr    (i_llr[l]),
+        .o_pos    (rank_pos[l]),
+        .o_mag    (rank_mag[l]),
+        .o_least  (least_onehot[l])
+    );
 
-      for (int t = 0; t < RANKED; t++) begin
-        rank_pos[l][t] = '0;
-        rank_mag[l][t] = '0;
-        for (int i = 0; i < NODE_BITS_MAX; i++) begin
-          rank_pos[l][t] |= rank[l][i] == POS_W'(t) ? POS_W'(i) : '0;
-          rank_mag[l][t] |= rank[l][i] == POS_W'(t) ? mag_r[l][i] : '0;
-        end
-      end
-
-      for (int i = 0; i < NODE_BITS_MAX; i++) least_onehot[l][i] = rank[l][i] == '0;
-      odd[l] = spc_r && ^hard_r[l];
-    end
+    assign odd[l] = spc_r && ^hard_r[l];
   end
 
   // children: the parent's state, then the inverted positions
