@@ -603,8 +603,8 @@ The harness holds ``ht_sclcore`` with its sequencer ``ht_sclseq``, its datapath
 ``ht_crcsel`` wired as in the top level. The datapath is cut where its values
 steer no control, so every value below is free in every cycle:
 
-* the eight ``ht_scllane`` instances, so leaf and node LLRs, node sums,
-  partial sums and payloads,
+* the eight ``ht_scllane`` instances and ``ht_sclpay``, so leaf and node
+  LLRs, node sums, partial sums and payloads,
 * the channel bank data and the roles of the information leaves,
 * the path metrics and child metrics of ``ht_pmsort``, whose compares still
   give a strict order, so that the selection stays one child a lane,

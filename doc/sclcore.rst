@@ -44,6 +44,63 @@ checks the metric line.
      - ``i_lane_gate_en``, ``i_pe_gate_en``
      - lane and PE group enables from ``ht_search``
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``ht_sclcore``
+     - 1
+     - pass control, updates toward the sorter, line magnitudes, result
+   * - ``ht_sclseq``
+     - 1
+     - tree walk, frozen and role windows, node classes
+   * - ``ht_sclpath``
+     - 1
+     - pointer table, read and compute stage control, channel conversion,
+       partial-sum masks and code bits of every decision, LLR order of a node
+   * - ``ht_scllane``
+     - 8
+     - LLR memory of one path with its row select, operand select and operand
+       registers, 64 PEs (``ht_sclpe``), node sums (``ht_sclsum``), partial
+       sums
+   * - ``ht_sclpay``
+     - 1
+     - payload registers of every lane with their fork copy and the bits of
+       leaves and nodes, payload of the final lane
+   * - ``ht_sclnode``
+     - 1
+     - rate-1 and SPC node control, fork state of every lane, penalties,
+       information bits
+   * - ``ht_sclrank``
+     - 8
+     - magnitudes, pair compares and ranks of one lane's node
+   * - ``ht_sclline``
+     - 1
+     - metric line
+
+A lane selects its own operands from the copies of all lanes or from the
+channel, by its entry of the pointer table, and at a fork it takes the partial
+sums of its parent. Each lane also registers its own copy of the row select of
+the read stage and of the operation and partial-sum select of the compute
+stage. Every output of a lane is therefore driven by its registers, through the
+row select at most, and every input ends in a register or a clock-gate enable.
+The LLR order of a rate-1 or SPC node is formed in ``ht_sclpath`` from the
+first eight operands of ``a`` and ``b``. The payload registers of all lanes sit
+outside the lanes, so that the placement of a node's bits by their roles is not
+part of any lane. None of this adds a register stage, and
+the cycle tables below hold for the split core.
+
+For layout unit by unit, ``ht_scllane``, ``ht_sclpay``, ``ht_sclrank``,
+``ht_sclnode`` with its ranks as blocks, ``ht_sclseq`` and ``ht_sclline`` are
+units of their own, and ``ht_sclcore`` with ``ht_sclpath`` holds them. Each of
+them must stay under 40,000 cells at the reduced package sizes, and no lane or
+rank has a combinational path from an input to an output.
+
 Tree steps
 ----------
 
@@ -419,8 +476,8 @@ Clock gating
 ------------
 
 Every row of a lane's LLR memory, every partial-sum stage, the payload register,
-each group of 16 operand registers and the two stages of the node sums sit
-behind their own ``ht_clkgate``, whose ``FLOPS`` parameter gives the number of
+each group of 16 operand registers and the two stages of the
+node sums sit behind their own ``ht_clkgate``, whose ``FLOPS`` parameter gives the number of
 flops behind it. The enable of each gate is the lane enable ``i_lane_gate_en``
 combined with the write of that group, and operand groups also need their
 ``i_pe_gate_en`` bit. A lane that is not live does not compute, because no

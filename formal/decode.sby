@@ -20,9 +20,9 @@ pass: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-step: read_slang --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-pass: read_slang -D FV_PASS --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
-reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+step: read_slang --blackboxed-module ht_scllane --blackboxed-module ht_sclpay --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpay.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+pass: read_slang -D FV_PASS --blackboxed-module ht_scllane --blackboxed-module ht_sclpay --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpay.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
+reach: read_slang -D FV_REACH --blackboxed-module ht_scllane --blackboxed-module ht_sclpay --top fv_decode ht_pkg.sv ht_scl_pkg.sv fv_clkgate.sv ht_sclpe.sv ht_sclsum.sv ht_scllane.sv ht_sclpay.sv ht_sclpath.sv ht_sclseq.sv ht_sclrank.sv ht_sclnode.sv fv_sclline.sv ht_sclcore.sv ht_pmsort.sv ht_crcsel.sv fv_decode.sv
 prep -top fv_decode
 cutpoint -blackbox -noscopeinfo
 cutpoint -noscopeinfo w:u_core.u_line.cut_*
@@ -39,6 +39,7 @@ $HT_ROOT/formal/fv_clkgate.sv
 $HT_ROOT/rtl/ht_sclpe.sv
 $HT_ROOT/rtl/ht_sclsum.sv
 $HT_ROOT/rtl/ht_scllane.sv
+$HT_ROOT/rtl/ht_sclpay.sv
 $HT_ROOT/rtl/ht_sclpath.sv
 $HT_ROOT/rtl/ht_sclseq.sv
 $HT_ROOT/rtl/ht_sclrank.sv

@@ -14,6 +14,7 @@ rtl/ht_frozen.sv
 rtl/ht_sclpe.sv
 rtl/ht_sclsum.sv
 rtl/ht_scllane.sv
+rtl/ht_sclpay.sv
 rtl/ht_sclrank.sv
 rtl/ht_sclnode.sv
 rtl/ht_sclseq.sv

@@ -9,57 +9,81 @@ module ht_scllane
     input logic i_gate_en,
     input logic [PE_GROUPS-1:0] i_pe_gate_en,
 
-    // own llr copy, read by every lane through the core
+    // own llr copy, read by every lane
+    input  logic                           i_rd_load,
     input  logic [RD_SRC_W-1:0]            i_rd_src,
     output logic [      PE-1:0][LLR_W-1:0] o_copy_a,
     output logic [      PE-1:0][LLR_W-1:0] o_copy_b,
 
-    // operands of the compute stage
-    input logic                            i_opd_en,
-    input logic [PE_GROUPS-1:0]            i_opd_groups,
-    input logic [       PE-1:0][LLR_W-1:0] i_opd_a,
-    input logic [       PE-1:0][LLR_W-1:0] i_opd_b,
+    // operands: the channel or the copy named by the pointer table
+    input logic                                       i_opd_en,
+    input logic [PE_GROUPS-1:0]                       i_opd_groups,
+    input logic                                       i_chan,
+    input logic [       PE-1:0][LLR_W-1:0]            i_ch_a,
+    input logic [       PE-1:0][LLR_W-1:0]            i_ch_b,
+    input logic [   LIST_W-1:0]                       i_copy_sel,
+    input logic [     LIST-1:0][   PE-1:0][LLR_W-1:0] i_copies_a,
+    input logic [     LIST-1:0][   PE-1:0][LLR_W-1:0] i_copies_b,
 
     // compute and write
+    input  logic                     i_cmp_load,
     input  step_op_e                 i_op,
     input  logic     [SUM_SRC_W-1:0] i_sum_src,
     input  logic                     i_wr_en,
     input  logic     [  WR_ROWS-1:0] i_wr_row,
     output logic     [    LLR_W-1:0] o_leaf,
 
-    // node read: penalty sums, and the llrs of a rate-1 or spc node in node order
-    input  logic                                i_sum_en,
-    input  logic [         2*PE-1:0]            i_sum_mask,
-    output logic                                o_sum_valid,
-    output logic [   NODE_SUM_W-1:0]            o_sum_neg,
-    output logic [   NODE_SUM_W-1:0]            o_sum_pos,
-    output logic [   NODE_SUM_W-1:0]            o_sum_mag,
-    input  logic [      STAGE_W-1:0]            i_node_log,
-    output logic [NODE_BITS_MAX-1:0][LLR_W-1:0] o_node_llr,
+    // node read: penalty sums, and the operands that hold a rate-1 or spc node
+    input  logic                                  i_sum_en,
+    input  logic [           2*PE-1:0]            i_sum_mask,
+    output logic                                  o_sum_valid,
+    output logic [     NODE_SUM_W-1:0]            o_sum_neg,
+    output logic [     NODE_SUM_W-1:0]            o_sum_pos,
+    output logic [     NODE_SUM_W-1:0]            o_sum_mag,
+    output logic [NODE_BITS_MAX/2-1:0][LLR_W-1:0] o_node_a,
+    output logic [NODE_BITS_MAX/2-1:0][LLR_W-1:0] o_node_b,
 
-    // partial sums, stage s at bits 2^s - 1 .. 2^(s+1) - 2
-    input  logic [NMAX_LOG-1:0] i_sums_we,
-    input  logic [   SUM_W-1:0] i_sums_from,
-    input  logic [   SUM_W-1:0] i_sums_mask,
-    input  logic [NMAX_LOG-1:0] i_sums_clear,
-    input  logic [NODE_BITS_MAX-1:0] i_beta,
-    output logic [   SUM_W-1:0] o_sums,
-
-    // payload
-    input  logic             i_pay_we,
-    input  logic [A_MAX-1:0] i_pay_from,
-    input  logic [A_MAX-1:0] i_pay_onehot,
-    input  logic [A_MAX-1:0] i_pay_bits,
-    output logic [A_MAX-1:0] o_payload
+    // partial sums, stage s at bits 2^s - 1 .. 2^(s+1) - 2, copied from the parent lane at a fork
+    input  logic                                i_copy,
+    input  logic [       LIST_W-1:0]            i_parent,
+    input  logic [     NMAX_LOG-1:0]            i_sums_we,
+    input  logic [         LIST-1:0][SUM_W-1:0] i_sums_all,
+    input  logic [        SUM_W-1:0]            i_sums_mask,
+    input  logic [     NMAX_LOG-1:0]            i_sums_clear,
+    input  logic [NODE_BITS_MAX-1:0]            i_beta,
+    output logic [        SUM_W-1:0]            o_sums
 );
 
+  logic [RD_SRC_W-1:0] rd_src_r;
+  step_op_e op_r;
+  logic [SUM_SRC_W-1:0] sum_src_r;
+  logic [PE-1:0][LLR_W-1:0] sel_a;
+  logic [PE-1:0][LLR_W-1:0] sel_b;
   logic [PE-1:0][LLR_W-1:0] opd_a;
   logic [PE-1:0][LLR_W-1:0] opd_b;
+  logic [SUM_W-1:0] sums_from;
   logic [PE-1:0][LLR_W-1:0] pe_llr;
   logic [PE-1:0] pe_sum;
   logic [2**RD_SRC_W-1:0][PE-1:0][LLR_W-1:0] src_a;
   logic [2**RD_SRC_W-1:0][PE-1:0][LLR_W-1:0] src_b;
   logic [2**SUM_SRC_W-1:0][PE-1:0] src_sum;
+
+  // row and partial-sum selects
+  // every lane registers its own copy of the selects, so that no path runs from an input of the
+  // lane to one of its outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_src_r <= '0;
+      op_r <= OP_F;
+      sum_src_r <= '0;
+    end else begin
+      if (i_rd_load) rd_src_r <= i_rd_src;
+      if (i_cmp_load) begin
+        op_r <= i_op;
+        sum_src_r <= i_sum_src;
+      end
+    end
+  end
 
   // llr memory, one clock gate per written row
   for (genvar s = 1; s <= MEM_STAGES; s++) begin : g_stage
@@ -106,8 +130,11 @@ module ht_scllane
     assign src_b[idx] = '0;
   end
 
-  assign o_copy_a = src_a[i_rd_src];
-  assign o_copy_b = src_b[i_rd_src];
+  assign o_copy_a = src_a[rd_src_r];
+  assign o_copy_b = src_b[rd_src_r];
+
+  assign sel_a = i_chan ? i_ch_a : i_copies_a[i_copy_sel];
+  assign sel_b = i_chan ? i_ch_b : i_copies_b[i_copy_sel];
 
   // operand registers per pe group
   for (genvar grp = 0; grp < PE_GROUPS; grp++) begin : g_opd
@@ -124,8 +151,8 @@ module ht_scllane
     );
 
     always_ff @(posedge gclk) begin
-      a_r <= i_opd_a[grp*PE_GROUP+:PE_GROUP];
-      b_r <= i_opd_b[grp*PE_GROUP+:PE_GROUP];
+      a_r <= sel_a[grp*PE_GROUP+:PE_GROUP];
+      b_r <= sel_b[grp*PE_GROUP+:PE_GROUP];
     end
 
     assign opd_a[grp*PE_GROUP+:PE_GROUP] = a_r;
@@ -148,12 +175,12 @@ module ht_scllane
     assign src_sum[idx] = '0;
   end
 
-  assign pe_sum = src_sum[i_sum_src];
+  assign pe_sum = src_sum[sum_src_r];
 
   for (genvar i = 0; i < PE; i++) begin : g_pe
     ht_sclpe u_pe (
         .i_clk(i_clk),
-        .i_op (i_op),
+        .i_op (op_r),
         .i_sum(pe_sum[i]),
         .i_a  (opd_a[i]),
         .i_b  (opd_b[i]),
@@ -180,17 +207,10 @@ module ht_scllane
       .o_mag    (o_sum_mag)
   );
 
-  // a node of 2^t llrs has its first half in a and its second half in b
-  always_comb begin
-    for (int i = 0; i < NODE_BITS_MAX; i++) begin
-      o_node_llr[i] = '0;
-      for (int t = 1; t <= RATE1_MAX_LOG; t++) begin
-        if (i_node_log == STAGE_W'(t) && i < 2 ** t) begin
-          o_node_llr[i] = (i < 2 ** (t - 1)) ? opd_a[i] : opd_b[i-2**(t-1)];
-        end
-      end
-    end
-  end
+  assign o_node_a  = opd_a[NODE_BITS_MAX/2-1:0];
+  assign o_node_b  = opd_b[NODE_BITS_MAX/2-1:0];
+
+  assign sums_from = i_copy ? i_sums_all[i_parent] : o_sums;
 
   // partial sums, one clock gate per stage
   for (genvar s = 0; s < NMAX_LOG; s++) begin : g_sums
@@ -214,40 +234,21 @@ module ht_scllane
     end
 
     always_ff @(posedge gclk) begin
-      bits_r <= (i_sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
+      bits_r <= (sums_from[BASE+:SIZE] & {SIZE{~i_sums_clear[s]}})
           ^ (i_sums_mask[BASE+:SIZE] & beta);
     end
 
     assign o_sums[BASE+:SIZE] = bits_r;
   end
 
-  // payload
-  logic pay_gclk;
-  logic [A_MAX-1:0] payload_r;
-
-  ht_clkgate #(
-      .FLOPS(A_MAX)
-  ) u_pay_gate (
-      .i_clk (i_clk),
-      .i_en  (i_gate_en & i_pay_we),
-      .o_gclk(pay_gclk)
-  );
-
-  always_ff @(posedge pay_gclk) begin
-    payload_r <= (i_pay_from & ~i_pay_onehot) | (i_pay_onehot & i_pay_bits);
-  end
-
-  assign o_payload = payload_r;
-
 `ifndef SYNTHESIS
   // writes only inside the lane's enable window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_en && |i_wr_row) |-> i_gate_en);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> i_gate_en);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_sums_we |-> i_gate_en);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_we |-> i_gate_en);
 
   // selects in range
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> i_rd_src < RD_SRC_W'(RD_SRCS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> rd_src_r < RD_SRC_W'(RD_SRCS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_row));
 `endif
 

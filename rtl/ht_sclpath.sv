@@ -111,7 +111,7 @@ module ht_sclpath
   logic p1_valid_r;
   step_t p1_step_r;
   logic p1_chan_r;
-  logic [RD_SRC_W-1:0] p1_rd_src_r;
+  logic [RD_SRC_W-1:0] rd_src;
   logic [LIST-1:0][LIST_W-1:0] p1_copy_r;
   logic [PE_GROUPS-1:0] p1_groups_r;
   logic [1:0][PE-1:0][LLR_W-1:0] ch_llr;
@@ -119,19 +119,16 @@ module ht_sclpath
   logic [PE-1:0][LLR_W-1:0] ch_b;
   logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_a;
   logic [LIST-1:0][PE-1:0][LLR_W-1:0] copy_b;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_a;
-  logic [LIST-1:0][PE-1:0][LLR_W-1:0] opd_b;
 
   // compute stage
   logic p2_valid_r;
-  step_op_e p2_op_r;
   logic p2_leaf_r;
   logic p2_node_r;
   logic p2_first_r;
   logic p2_end_r;
   logic p2_frozen_r;
   logic p2_last_r;
-  logic [SUM_SRC_W-1:0] p2_sum_src_r;
+  logic [SUM_SRC_W-1:0] sum_src;
   logic [WR_ROWS-1:0] p2_wr_row_r;
   logic [LIST-1:0][LLR_W-1:0] leaf_llr;
   logic frozen_dec;
@@ -160,19 +157,15 @@ module ht_sclpath
   logic [NMAX_LOG-1:0] sums_touch;
   logic [NMAX_LOG-1:0] sums_clear;
   logic [SUM_W-1:0] sums_mask;
-  logic [A_MAX-1:0] pay_onehot;
-  logic [A_MAX-1:0] a_mask;
   logic [LIST-1:0][SUM_W-1:0] sums;
-  logic [LIST-1:0][SUM_W-1:0] sums_from;
   logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
-  logic [LIST-1:0][A_MAX-1:0] payload;
-  logic [LIST-1:0][A_MAX-1:0] pay_from;
-  logic [LIST-1:0][A_MAX-1:0] pay_bits;
   logic [LIST-1:0] pay_we;
-  logic [A_MAX-1:0][NODE_BITS_MAX-1:0] node_pay_sel;
+  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_a;
+  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_b;
 
   assign step_chan = (i_step.stage == STAGE_W'(i_n_log));
+  assign rd_src = step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[i_step.stage] + 8'(i_step.chunk));
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
@@ -206,15 +199,13 @@ module ht_sclpath
       p1_valid_r  <= 1'b0;
       p1_step_r   <= '0;
       p1_chan_r   <= 1'b0;
-      p1_rd_src_r <= '0;
       p1_copy_r   <= '0;
       p1_groups_r <= '0;
     end else begin
       p1_valid_r <= i_step_go;
       if (i_step_go) begin
-        p1_step_r   <= i_step;
-        p1_chan_r   <= step_chan;
-        p1_rd_src_r <= step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[i_step.stage] + 8'(i_step.chunk));
+        p1_step_r <= i_step;
+        p1_chan_r <= step_chan;
         for (int l = 0; l < LIST; l++) begin
           p1_copy_r[l] <= step_chan ? '0 : step_copy[l];
         end
@@ -247,38 +238,27 @@ module ht_sclpath
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < LIST; l++) begin
-      opd_a[l] = p1_chan_r ? ch_a : copy_a[p1_copy_r[l]];
-      opd_b[l] = p1_chan_r ? ch_b : copy_b[p1_copy_r[l]];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_valid_r <= 1'b0;
-      p2_op_r <= OP_F;
       p2_leaf_r <= 1'b0;
       p2_node_r <= 1'b0;
       p2_first_r <= 1'b0;
       p2_end_r <= 1'b0;
       p2_frozen_r <= 1'b0;
       p2_last_r <= 1'b0;
-      p2_sum_src_r <= '0;
       p2_wr_row_r <= '0;
       dec_leaf_r <= '0;
       dec_role_r <= '0;
     end else begin
       p2_valid_r <= p1_valid_r;
       if (p1_valid_r) begin
-        p2_op_r <= p1_step_r.op;
         p2_leaf_r <= p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node;
         p2_node_r <= p1_step_r.node;
         p2_first_r <= p1_step_r.chunk == '0;
         p2_end_r <= p1_step_r.chunk == LAST_CHUNK[p1_step_r.stage];
         p2_frozen_r <= p1_step_r.frozen;
         p2_last_r <= p1_step_r.last;
-        p2_sum_src_r <= SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
         p2_wr_row_r <= (p1_step_r.stage > STAGE_W'(1) && !p1_step_r.node)
             ? WR_ROWS'(1) << (CHUNK_BASE[p1_step_r.stage] - 8'd1 + 8'(p1_step_r.chunk)) : '0;
         if (p1_step_r.stage == STAGE_W'(1) && !p1_step_r.node) begin
@@ -320,6 +300,8 @@ module ht_sclpath
   assign o_sum_pos = sum_pos;
   assign o_sum_mag = sum_mag[0];
 
+  assign sum_src = SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
+
   // leaf decisions, node decisions and partial-sum masks
   assign frozen_dec = p2_valid_r && p2_leaf_r && p2_frozen_r;
   assign zero_dec = frozen_dec || i_zero;
@@ -327,15 +309,6 @@ module ht_sclpath
   assign dec_first = i_node_busy ? i_node_first : dec_leaf_r;
   assign dec_last = i_node_busy ? i_node_last : dec_leaf_r;
   assign dec_role = i_node_busy ? i_node_roles[0] : dec_role_r;
-
-  // payload index of every information bit of a rate-1 or spc node
-  always_comb begin
-    for (int j = 0; j < A_MAX; j++) begin
-      for (int k = 0; k < NODE_BITS_MAX; k++) begin
-        node_pay_sel[j][k] = i_node_roles[k] == ROLE_W'(j) && NODE_BITS_W'(k) < i_node_count;
-      end
-    end
-  end
 
   always_comb begin
     for (int s = 0; s < NMAX_LOG; s++) begin
@@ -345,24 +318,13 @@ module ht_sclpath
         sums_mask[2**s-1+j] = (dec_last & LEAF_W'(j)) == LEAF_W'(j);
       end
     end
-    for (int j = 0; j < A_MAX; j++) begin
-      a_mask[j] = ROLE_W'(j) < ROLE_W'(i_a);
-      pay_onehot[j] = a_mask[j]
-          && ((i_bit_valid && dec_role == ROLE_W'(j)) || (i_node_done && |node_pay_sel[j]));
-    end
   end
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      sums_from[l] = i_copy ? sums[i_parent[l]] : sums[l];
-      pay_from[l] = i_copy ? payload[i_parent[l]] : payload[l];
       pay_we[l] = (i_copy && i_active[l]) || (i_node_done && i_lane_on[l]);
-      for (int j = 0; j < A_MAX; j++) begin
-        pay_bits[l][j] = i_node_done ? |(node_pay_sel[j] & i_node_info[l]) : i_bit[l];
-      end
-
       // code bits of a node below 16 repeat across the pattern
-      beta[l] = '0;
+      beta[l]   = '0;
       if (i_bit_valid) beta[l] = {NODE_BITS_MAX{i_bit[l]}};
       if (i_node_done) begin
         for (int k = 0; k < NODE_BITS_MAX; k++) begin
@@ -386,15 +348,21 @@ module ht_sclpath
         .i_rst_n     (i_rst_n),
         .i_gate_en   (i_lane_gate_en[l]),
         .i_pe_gate_en(i_pe_gate_en),
-        .i_rd_src    (p1_rd_src_r),
+        .i_rd_load   (i_step_go),
+        .i_rd_src    (rd_src),
         .o_copy_a    (copy_a[l]),
         .o_copy_b    (copy_b[l]),
         .i_opd_en    (p1_valid_r && i_lane_on[l]),
         .i_opd_groups(p1_groups_r),
-        .i_opd_a     (opd_a[l]),
-        .i_opd_b     (opd_b[l]),
-        .i_op        (p2_op_r),
-        .i_sum_src   (p2_sum_src_r),
+        .i_chan      (p1_chan_r),
+        .i_ch_a      (ch_a),
+        .i_ch_b      (ch_b),
+        .i_copy_sel  (p1_copy_r[l]),
+        .i_copies_a  (copy_a),
+        .i_copies_b  (copy_b),
+        .i_cmp_load  (p1_valid_r),
+        .i_op        (p1_step_r.op),
+        .i_sum_src   (sum_src),
         .i_wr_en     (p2_valid_r && !p2_node_r && i_lane_on[l]),
         .i_wr_row    (p2_wr_row_r),
         .o_leaf      (leaf_llr[l]),
@@ -404,20 +372,50 @@ module ht_sclpath
         .o_sum_neg   (sum_neg[l]),
         .o_sum_pos   (sum_pos[l]),
         .o_sum_mag   (sum_mag[l]),
-        .i_node_log  (i_node_log),
-        .o_node_llr  (o_node_llr[l]),
+        .o_node_a    (node_a[l]),
+        .o_node_b    (node_b[l]),
+        .i_copy      (i_copy),
+        .i_parent    (i_parent[l]),
         .i_sums_we   (sums_we[l]),
-        .i_sums_from (sums_from[l]),
+        .i_sums_all  (sums),
         .i_sums_mask (sums_mask),
         .i_sums_clear(sums_clear & {NMAX_LOG{dec_any}}),
         .i_beta      (beta[l]),
-        .o_sums      (sums[l]),
-        .i_pay_we    (pay_we[l]),
-        .i_pay_from  (pay_from[l]),
-        .i_pay_onehot(pay_onehot),
-        .i_pay_bits  (pay_bits[l]),
-        .o_payload   (payload[l])
+        .o_sums      (sums[l])
     );
+  end
+
+  ht_sclpay u_pay (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lane_gate_en(i_lane_gate_en),
+      .i_a           (i_a),
+      .i_we          (pay_we),
+      .i_copy        (i_copy),
+      .i_parent      (i_parent),
+      .i_bit_valid   (i_bit_valid),
+      .i_role        (dec_role),
+      .i_bit         (i_bit),
+      .i_node_done   (i_node_done),
+      .i_node_roles  (i_node_roles),
+      .i_node_count  (i_node_count),
+      .i_node_info   (i_node_info),
+      .i_final_lane  (i_final_lane),
+      .o_payload     (o_payload)
+  );
+
+  // a node of 2^t llrs has its first half in operand a and its second half in operand b
+  always_comb begin
+    for (int l = 0; l < LIST; l++) begin
+      for (int i = 0; i < NODE_BITS_MAX; i++) begin
+        o_node_llr[l][i] = '0;
+        for (int t = 1; t <= RATE1_MAX_LOG; t++) begin
+          if (i_node_log == STAGE_W'(t) && i < 2 ** t) begin
+            o_node_llr[l][i] = (i < 2 ** (t - 1)) ? node_a[l][i] : node_b[l][i-2**(t-1)];
+          end
+        end
+      end
+    end
   end
 
   // leaf and node read in the compute stage
@@ -427,7 +425,6 @@ module ht_sclpath
   assign o_leaf_role = dec_role_r;
   assign o_leaf_llr = leaf_llr;
   assign o_node_read = p2_valid_r && p2_node_r;
-  assign o_payload = payload[i_final_lane] & a_mask;
 
 `ifndef SYNTHESIS
   // pointers of a pass name only lanes below the list size

@@ -1,9 +1,10 @@
 package ht_tb_gates_pkg;
 
   // flops of the full design in make synth (85,026; the flops behind every gate were compared with
-  // their FLOPS values once, in the same run) and the 228 that the metric line of frozen-leaf
-  // magnitudes added, 14 of them gated, counted by a Yosys elaboration of both designs
-  localparam longint SYNTH_FLOPS = 85_254;
+  // their FLOPS values once, in the same run), the 228 that the metric line of frozen-leaf
+  // magnitudes added, 14 of them gated, and the 63 ungated select flops that the lanes' own copies
+  // added, each counted by a Yosys elaboration of the designs before and after
+  localparam longint SYNTH_FLOPS = 85_317;
 
   // sums over every clock gate
   longint gated_flops;
