@@ -90,10 +90,10 @@ the read stage and of the operation and partial-sum select of the compute
 stage. Every output of a lane is therefore driven by its registers, through the
 row select at most, and every input ends in a register or a clock-gate enable.
 The LLR order of a rate-1 or SPC node is formed in ``ht_sclpath`` from the
-first eight operands of ``a`` and ``b``. The payload registers of all lanes sit
-outside the lanes, so that the placement of a node's bits by their roles is not
-part of any lane. None of this adds a register stage, and
-the cycle tables below hold for the split core.
+first eight operands of ``a`` and ``b``. The payload registers of all lanes and
+the placement of a node's bits by their roles sit in ``ht_sclpay``, whose size
+does not depend on ``PE`` or ``NMAX``. None of this adds a register stage, so
+the cycle tables below are those of the core as a whole.
 
 For layout unit by unit, ``ht_scllane``, ``ht_sclpay``, ``ht_sclrank``,
 ``ht_sclnode`` with its ranks as blocks, ``ht_sclseq`` and ``ht_sclline`` are
