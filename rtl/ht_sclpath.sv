@@ -165,7 +165,10 @@ module ht_sclpath
   logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_b;
 
   assign step_chan = (i_step.stage == STAGE_W'(i_n_log));
+
+  // row and partial-sum selects, registered in every lane
   assign rd_src = step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[i_step.stage] + 8'(i_step.chunk));
+  assign sum_src = SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
@@ -300,8 +303,6 @@ module ht_sclpath
   assign o_sum_pos = sum_pos;
   assign o_sum_mag = sum_mag[0];
 
-  assign sum_src = SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
-
   // leaf decisions, node decisions and partial-sum masks
   assign frozen_dec = p2_valid_r && p2_leaf_r && p2_frozen_r;
   assign zero_dec = frozen_dec || i_zero;
@@ -323,6 +324,7 @@ module ht_sclpath
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
       pay_we[l] = (i_copy && i_active[l]) || (i_node_done && i_lane_on[l]);
+
       // code bits of a node below 16 repeat across the pattern
       beta[l]   = '0;
       if (i_bit_valid) beta[l] = {NODE_BITS_MAX{i_bit[l]}};
