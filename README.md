@@ -151,8 +151,11 @@ NMAX 128, the smallest NMAX that carries a level-1 code. LIST stays 8 at both.
 sequence in sequence order, and `ht_ratercv` writes its sub-block runs for every
 N from 128 up to NMAX. `make test` runs both units at the small size as well
 (`unit.frozen_small`, `unit.ratercv_small`), and no top-level test runs at a
-reduced size. `ht_sclcore` has no size that can be laid out here (see
-Known issues).
+reduced size. `ht_sclcore` is laid out unit by unit: `ht_scllane` (at the
+reduced size), `ht_sclpay`, `ht_sclrank`, `ht_sclseq` and `ht_sclline` are units
+of their own, and `ht_sclnode` (with its eight `ht_sclrank`) and `ht_sclcore`
+with `ht_sclpath` hold them, so they need their children laid out as blocks,
+which `make pnr` does not do (see Known issues).
 
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
@@ -169,7 +172,13 @@ layout.
 | `ht_crcsel` | full | 39,914 | 4,678 µm² / none | | | | 16,088, 3,332 and 2,817 after passes 1 to 3 | detailed routing not finished when the run was stopped | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small, 50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
 | `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced, 91,191 at full size) | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
-| `ht_sclcore` with its submodules | reduced (PE 16, NMAX 256) | 261,747 | 33,009 µm² / none | | | | | not run, no size under 40,000 cells | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
+| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 (60,362 at full size) | | | | | | not run | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
+| `ht_sclpay` | full (no PE or NMAX) | 31,156 | | | | | | not run | `make pnr PNR_TOP=ht_sclpay` |
+| `ht_sclrank` (8 in `ht_sclnode`) | full (no PE or NMAX) | 4,517 | | | | | | not run | `make pnr PNR_TOP=ht_sclrank` |
+| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,318 | | | | | | not run | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
+| `ht_sclline` | full | 3,969 | | | | | | not run | `make pnr PNR_TOP=ht_sclline` |
+| `ht_sclnode` with its ranks | full | 55,216 flat | | | | | | not run, needs its ranks as blocks | |
+| `ht_sclcore` with `ht_sclpath` | reduced (PE 16, NMAX 256) | 260,682 flat | | | | | | not run, needs its units as blocks | |
 
 The router converges on its own. Its violations are end-of-line keep-out,
 shorts and end-of-line and metal spacing, nearly all on M2 and M3 (in the first
@@ -220,7 +229,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | cycles of the 36-candidate job, default / base build | at most 22,000 | 8,858 / 8,063 | `make test` (`target36`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 17.89% / 18.56% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 17.95% / 18.62% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
 | mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
@@ -262,11 +271,12 @@ from the RTL just before the metric line changed to frozen-leaf magnitudes
 (the retirement compare table already at 48 rows). The power activity is that
 of the 36-candidate job under that RTL, whose default words never ended a pass
 (28,424 cycles). The change adds 228 flops (14 of them gated), counted from a
-Yosys elaboration of the two versions. The enable fraction counts 85,254 flops:
-the 85,026 of the synthesis before the compare table was cut to 48 rows plus
-those 228, so the 784 flops removed from the table are counted as ungated flops
-that are always enabled. The three changed units were synthesized alone after
-the change and meet the clock.
+Yosys elaboration of the two versions, and the split of `ht_sclcore` into units
+adds 63 select flops, counted the same way at full size. The enable fraction
+counts 85,317 flops: the 85,026 of the synthesis before the compare table was
+cut to 48 rows plus those 228 and 63, so the 784 flops removed from the table are
+counted as ungated flops that are always enabled. The three units that the
+metric line changed were synthesized alone after the change and meet the clock.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The
@@ -284,11 +294,13 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_pmsort` and `ht_ccecache` only, the run of `ht_crcsel` was stopped in its fourth routing pass, and the requirements ask for every unit in a release | a unit takes 45 to 90 minutes here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_ratercv` and `ht_sclcore` have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_pmsort` and `ht_ccecache` only, the run of `ht_crcsel` was stopped in its fourth routing pass, and the requirements ask for every unit in a release | a unit takes 45 to 90 minutes here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, the units of `ht_sclcore` have not been run, `ht_ratercv` and the parents of the core have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
 | No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
 | `ht_pmsort` compares all 120 pairs of the 16 children at every fork, where the requirements name a pruned sorting network | frozen leaves change the metrics between forks without a sort, so the parents are not in order at a fork, and the pruned network that assumed sorted parents let three children claim one slot (`doc/design_review.rst`, row 14); a pruning that holds without sorted parents has not been designed |
 | Clock enables are coarser than the plan: path lanes are enabled by list size, not by live paths, and the four PE groups are enabled for the whole pass, not by node size (`doc/search.rst`) | the enable fraction over the 36-candidate job meets its target with these enables; per-step PE group enables and live-path lane enables have not been built |
-| `ht_sclcore` cannot be laid out: it has 261,747 cells at the reduced size (PE 16, NMAX 256) and 181,932 at PE 8 and NMAX 128 | the copy crossbar between the eight path lanes inside `ht_sclpath` (about 99,700 cells at the reduced size, 229,500 at full size) has no module of its own and shrinks only with LIST; laying it out needs `ht_sclpath` split by PE column or a module for it, an architecture change that has not been made; as tops of their own, `ht_scllane` misses the port delays of `syn/constraint.sdc` by 18 to 82 ps on `i_sum_src` to `o_leaf` and `ht_sclnode` has 54,460 cells |
+| `ht_sclnode` and the top of the core (`ht_sclcore` with `ht_sclpath`) cannot be laid out here: each holds units that would have to be laid out as blocks, and `make pnr` lays out flat netlists only | `make synth` cannot take a parent with its children as black boxes (the slang front end writes parameter lists on the black-box instances, OpenSTA rejects them, and the black boxes have no LEF or Liberty); from a Yosys mapping, `ht_sclnode` without its ranks is about 21,700 cells and the core's own logic about 13,300 at the reduced size, so both would fit as units once the flow takes blocks |
+| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size) and has 5,399 port bits there on about 2,700 µm² of cells, so its die may be set by its pins | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
+| The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays; the same path missed by 86.1 ps before the split; at full size it has not been synthesized since the split |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it was not run after the change; the three changed units were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC |
