@@ -303,4 +303,5 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays; the same path missed by 86.1 ps before the split; at full size it has not been synthesized since the split |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
-| The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it was not run after the change; the three changed units were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC |
+| The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change and before the split of `ht_sclcore` into units | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it has not been run since; the three units that the metric line changed were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC, and the split of `ht_sclcore` was proved equal module by module (`ht_sclpath` at full and reduced size, `ht_sclnode`) with Yosys `equiv_simple` from one-off scripts that are not in the repository |
+| The magnitude gate of `ht_sclrank` (`mag_r`), moved there from `ht_sclnode` by the split, has no mutant row | M40 covers the same condition on the hard decisions only |
