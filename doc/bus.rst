@@ -68,17 +68,18 @@ the jobs that have started and are not yet done. The tail slot is
 Staging writes go to the tail slot. The tail keeps a written flag for each of
 its 64 words and shadow copies of the candidate count, the RNTI count and LLR
 base bits 3:0, so that the doorbell needs no RAM read. A write to a word not
-yet written is merged with the word's unwritten value (zero, or
-``LINE_DEFAULT`` for a line word) and written at once, and so is a write with
-all four strobes. A partial write to a word already written reads the word
+yet written is merged with the word's unwritten value (zero, or the word's
+entry of ``LINE_DEFAULTS`` for a line word) and written at once, and so is a
+write with all four strobes. A partial write to a word already written reads the word
 first and takes one more cycle. Either way the word's written flag is set.
 
 The doorbell checks are registered in one cycle and combined in the next. On
 success the candidate count and the written flags of words 4 to 14 are copied
 into per-slot registers, ``jobs`` is incremented, and the tail's written flags
-and shadows are cleared, since the next slot now becomes the tail. The
-per-slot flags later replace unwritten line words by ``LINE_DEFAULT`` and an
-unwritten RNTI word by zero when the job is loaded.
+and shadows are cleared, since the next slot now becomes the tail. When
+the job is loaded, the per-slot flags replace every unwritten line word by its
+entry of ``LINE_DEFAULTS`` (by list size and level) and an unwritten RNTI word
+by zero.
 
 Job start
 ---------

@@ -122,8 +122,7 @@ package ht_pkg;
   localparam int IRQ_DONE = 0;
   localparam int IRQ_ERROR = 1;
 
-  // line word that turns the metric test off, and the value a partial write to an unwritten line
-  // word starts from
+  // open line word, which turns the metric test off
   localparam logic [31:0] LINE_DEFAULT = 32'hFFFF_0000;
 
   // largest node of each class decoded whole, as log2 of its size; rate-0 nodes have no limit
