@@ -88,11 +88,28 @@ The next job starts when the loader is idle, ``i_job_req`` is high, the ring has
 room and neither the current nor the previous cycle carried ``o_job_start``.
 Ring room is computed from ``RING_RSV``, ``RING_RD`` and ``RING_SIZE`` in four
 registered stages (distance, modulo, room, compare with the next job's count).
-Every event that changes one of these inputs or the identity of the next job
-reloads a settle counter of four cycles, and a job starts only after the
-counter has run out. A stale result can therefore only delay a start, never
-allow one. ``STATUS[4]`` is updated from the same result when the counter is
-zero.
+The next job's count and a flag that a queued job has not started are sampled
+in the same cycle as the indices and are delayed along with them, so every
+result belongs to one cycle.
+
+A settle counter of four cycles is reloaded by these events:
+
+* a job start, and the reserve update in the cycle after it,
+* a doorbell that queues a job,
+* an accepted ``RING_RD`` write,
+* the clear that follows a write of the ring base or size.
+
+A reload sets the counter to four, and it counts down by one a cycle. A job
+starts only once the counter has run out, at the earliest in the fifth cycle
+after the last reload event, so a stale result can delay a start but never
+allow one. The reload of an accepted ``RING_RD`` write falls in the first
+cycle of its ``BVALID``. A job done is not a reload event. It moves ``head``
+and ``started`` together, so the next job and its room stay the same.
+
+``STATUS[4]`` does not wait for the counter. It is registered from the room
+result in every cycle and shows the room condition of four cycles earlier,
+whatever events follow. It therefore trails a change of the condition by four
+cycles, within the 8 cycles that *Houting-SCL interface* gives for it.
 
 At the start ``started`` is incremented and ``RING_RSV`` advances by the
 candidate count over two cycles (sum, then conditional subtract of twice the

@@ -75,8 +75,10 @@ Registers are 32 bits wide and word aligned, and address bits 1:0 of both
 AXI4-Lite address channels are ignored. Byte strobes apply to every writable
 register. A write with a clear strobe leaves those bytes unchanged, including
 the bytes of a staging word. The interrupt status acts on the bytes written. A
-doorbell write with every strobe clear writes no byte, queues nothing and is
-answered OKAY. Reserved bits read as zero and ignore writes.
+write with every strobe clear to ``DOORBELL``, ``RING_BASE_LO``,
+``RING_BASE_HI``, ``RING_SIZE`` or ``RING_RD`` writes no byte and has no
+effect. It queues nothing, clears no ring index and is answered OKAY, also
+while a job is queued or running. Reserved bits read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -447,7 +449,8 @@ The ring is empty when ``RING_WR`` equals ``RING_RD`` and holds
 candidate count, so a started job never waits for ring space.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while
-no job is queued or running. Such a write clears all three indices. A size of 0
+no job is queued or running. Such a write clears all three indices unless it
+writes no byte. A size of 0
 or above 32768 is refused with SLVERR. ``RING_RD`` can be written at any time.
 A value ``v`` is taken when ``v`` is below 2 ``RING_SIZE`` and
 (``v`` - ``RING_RD``) mod 2 ``RING_SIZE`` is at most

@@ -175,6 +175,12 @@ Register and bus tests
        behind itself) and inside it taken. Base and size refused while a job
        runs and while one waits for room. A record whose write response is
        held cannot be released. Base or size writes clear all three indices.
+   * - ``ring_strobes``
+     - ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``RING_RD`` written
+       with every strobe clear while the indices are not zero, first with the
+       ring idle and then while a job runs. Each write is answered OKAY, and
+       the ring registers and all three indices keep their values. Later jobs
+       write their records at the positions that follow.
    * - ``doorbell_checks``
      - Every doorbell refusal: ring size 0, candidate count 0, 49 and 63,
        RNTI count 0, 5 and 7, LLR base bits 3:0 set, more candidates than ring
@@ -194,6 +200,16 @@ Register and bus tests
      - Four jobs held by ring room, ``STATUS`` counts and the ring-wait bit,
        staging, doorbell and ring size refused with the queue full, and each
        released batch of records starting exactly the next job.
+   * - ``status_wait``
+     - ``STATUS[4]`` read nine cycles after a ``RING_RD`` write gives the
+       waiting job its room, with the running job done four cycles after the
+       write. The bit must be clear.
+   * - ``status_start``
+     - A job start leaves the next job without room, and a second ``RING_RD``
+       write that frees too little lands 0 to 4 cycles after the reserve
+       index moves. ``STATUS[4]`` read eight cycles after the start must be
+       set. The start cycle is taken from *Houting-SCL bus unit*, section Job
+       start.
    * - ``queue_config``
      - Two jobs staged and queued with other bases, counts, RNTI counts and
        candidates while a 40-candidate job runs with its write responses held.

@@ -266,6 +266,11 @@ module fv_regs
         REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH};
   endfunction
 
+  function automatic logic empty_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [3:0] strb);
+    return strb == '0 && addr inside {REG_DOORBELL, REG_RING_BASE_LO, REG_RING_BASE_HI,
+        REG_RING_SIZE, REG_RING_RD};
+  endfunction
+
   always_comb begin
     if (i_rst_n && bvalid) begin
       if (unmapped(waddr_r))
@@ -274,7 +279,7 @@ module fv_regs
           assert (bresp == RESP_SLVERR);
           else if (waddr_r inside {REG_IRQ_STATUS, REG_IRQ_ENABLE})
             assert (bresp == RESP_OKAY);
-            else if (waddr_r == REG_DOORBELL && wstrb_r == '0)
+            else if (empty_write(waddr_r, wstrb_r))
               assert (bresp == RESP_OKAY);
               else assert (bresp == RESP_OKAY || bresp == RESP_SLVERR);
     end
@@ -304,6 +309,35 @@ module fv_regs
     if (i_rst_n && bvalid && bresp != RESP_OKAY) assert (regs_now == regs_held_r);
   end
 
+  // a write of no byte to the doorbell or a ring register changes and clears nothing
+  always_comb begin
+    if (i_rst_n && bvalid && empty_write(waddr_r, wstrb_r))
+      assert (regs_now == regs_held_r && !ring_clear && !ring_rd_write);
+  end
+
+  // STATUS[4] is the ring-wait condition of four cycles earlier
+  logic [RING_IDX_W:0] wait_dist;
+  logic [RING_IDX_W-1:0] wait_occ;
+  logic [RING_IDX_W:0] wait_room;
+  logic waits_now;
+  logic [3:0] waits_past_r;
+  logic [3:0] out_of_reset_r;
+
+  assign wait_dist = {1'b0, ring_rsv} - {1'b0, ring_rd};
+  assign wait_occ = RING_IDX_W'(wait_dist[RING_IDX_W] ? wait_dist + ring_span : wait_dist);
+  assign wait_room = {1'b0, ring_size} - {1'b0, wait_occ};
+  assign waits_now = u_queue.started_r != u_queue.jobs_r &&
+      wait_room < (RING_IDX_W + 1)'(u_queue.slot_count_r[u_queue.next_slot]);
+
+  always_ff @(posedge i_clk) begin
+    waits_past_r   <= {waits_past_r[2:0], waits_now};
+    out_of_reset_r <= i_rst_n ? {out_of_reset_r[2:0], 1'b1} : '0;
+  end
+
+  always_comb begin
+    if (i_rst_n && out_of_reset_r[3]) assert (waiting == waits_past_r[3]);
+  end
+
   // ring base and size change only with the queue empty, and sizes stay in range
   always_comb begin
     if (i_rst_n) assert (ring_size <= RING_IDX_W'(RING_SIZE_MAX));
@@ -315,6 +349,9 @@ module fv_regs
   localparam logic [3:0] WK_DECERR = 4'd2;
   localparam logic [3:0] WK_IRQ_STATUS = 4'd3;
   localparam logic [3:0] WK_IRQ_ENABLE = 4'd4;
+  localparam logic [3:0] WK_RING_BASE_LO = 4'd6;
+  localparam logic [3:0] WK_RING_SIZE = 4'd8;
+  localparam logic [3:0] WK_RING_RD = 4'd9;
   localparam logic [2:0] WR_IDLE = 3'd0;
   localparam logic [2:0] WR_EXEC = 3'd1;
   localparam logic [2:0] WR_QUEUE = 3'd4;
@@ -351,7 +388,7 @@ module fv_regs
               assert (wr_kind == WK_IRQ_STATUS);
               else if (waddr_r == REG_IRQ_ENABLE)
                 assert (wr_kind == WK_IRQ_ENABLE);
-                else if (waddr_r == REG_DOORBELL && wstrb_r == '0)
+                else if (empty_write(waddr_r, wstrb_r))
                   assert (wr_kind == WK_NONE);
                   else assert (wr_kind > WK_IRQ_ENABLE && wr_kind <= 4'd10);
       end
@@ -364,6 +401,8 @@ module fv_regs
               assert (u_regs.bresp_r == RESP_OKAY);
               else assert (u_regs.bresp_r != RESP_DECERR);
       end
+
+      assert (u_queue.started_r <= u_queue.jobs_r && u_queue.jobs_r <= (SLOT_W + 1)'(SLOTS));
 
       // the queue is busy exactly while the slave waits for it
       assert ((wr_state == WR_QUEUE) == (u_queue.req_state_r != '0 || u_queue.req_done_r));
@@ -382,6 +421,10 @@ module fv_regs
       if (wr_state inside {WR_EXEC, 3'd2, 3'd3, WR_QUEUE}) assert (regs_now == regs_held_r);
       if (wr_state == WR_IDLE && write_held) assert (regs_now == regs_held_r);
       if (wr_state == WR_RESP && u_regs.bresp_r != RESP_OKAY) assert (regs_now == regs_held_r);
+      if (wr_state == WR_RESP && wr_kind == WK_NONE) assert (regs_now == regs_held_r);
+      if (ring_clear)
+        assert (wr_state == WR_RESP && wr_kind >= WK_RING_BASE_LO && wr_kind <= WK_RING_SIZE);
+      if (ring_rd_write) assert (wr_state == WR_RESP && wr_kind == WK_RING_RD);
     end
   end
 

@@ -42,7 +42,8 @@ module ht_bus_queue
   localparam int OPT_FIRST = JW_RNTI23;
   localparam int OPT_WORDS = HDR_WORDS - OPT_FIRST;
   localparam int SETTLE_W = 3;
-  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(4);
+  localparam int ROOM_STAGES = 4;
+  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(ROOM_STAGES);
   localparam logic [SLOT_W:0] SLOTS_FULL = (SLOT_W + 1)'(SLOTS);
 
   typedef enum logic [2:0] {
@@ -61,8 +62,7 @@ module ht_bus_queue
     return merged;
   endfunction
 
-  // start value of a write to a word not written since its slot became the tail, so that the
-  // bytes of a clear strobe keep the value the word would have had unwritten
+  // value of an unwritten word
   function automatic logic [31:0] word_default(input logic [SLOT_WORD_W-1:0] word);
     for (int s = 0; s < 2; s++) begin
       for (int g = 0; g < LEVELS; g++) begin
@@ -126,7 +126,8 @@ module ht_bus_queue
   logic [RING_IDX_W:0] occ_dist_r;
   logic [RING_IDX_W-1:0] occ_r;
   logic [RING_IDX_W:0] room_r;
-  logic [COUNT_W-1:0] next_count_r;
+  logic [ROOM_STAGES-2:0][COUNT_W-1:0] next_count_r;
+  logic [ROOM_STAGES-2:0] pending_r;
   logic room_ok_r;
   logic [SETTLE_W-1:0] settle_r;
   logic settle_reload;
@@ -244,7 +245,7 @@ module ht_bus_queue
     end
   end
 
-  // doorbell checks, registered once and combined in the commit cycle
+  // doorbell checks
   always_comb begin
     for (int c = 0; c < CAND_MAX; c++) cand_needed[c] = (COUNT_W - 1)'(c) < stage_count_r;
   end
@@ -265,7 +266,7 @@ module ht_bus_queue
   assign doorbell_ok = check_free_r && check_words_r && check_cands_r && check_count_r &&
       check_rnti_r && check_align_r && check_ring_r;
 
-  // slots: queued at the doorbell, started in order, freed at job done
+  // slot counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r <= '0;
@@ -288,8 +289,8 @@ module ht_bus_queue
   assign o_jobs = jobs_r;
   assign o_running = (started_r != '0);
 
-  // slot ram, staging first, which never holds the loader off for long because a
-  // staging access is followed by at least two idle cycles of the slave
+  // staging takes the port first. the loader is still served soon, because the slave leaves
+  // at least two idle cycles after every staging access.
   assign ld_grant = ld_issue_r && !stage_read && !stage_write;
 
   always_comb begin
@@ -311,32 +312,36 @@ module ht_bus_queue
       .o_rdata(ram_rdata)
   );
 
-  // room for the next job, recomputed from the indices over four stages; a job done moves
-  // head and started together, so it changes neither the next job nor its room
+  // ring room of the next job
+  // the count and pending flag are staged with the indices, so STATUS[4] needs no settle wait.
+  // job done is no reload event because it leaves the next job and its room unchanged.
   assign settle_reload = start || rsv_pend_r || commit || i_ring_rd_write || i_ring_clear;
 
   always_ff @(posedge i_clk) begin
     occ_dist_r <= {1'b0, rsv_r} - {1'b0, i_ring_rd};
     occ_r <= RING_IDX_W'(occ_dist_r[RING_IDX_W] ? occ_dist_r + i_ring_span : occ_dist_r);
     room_r <= {1'b0, i_ring_size} - {1'b0, occ_r};
-    next_count_r <= slot_count_r[next_slot];
-    room_ok_r <= room_r >= (RING_IDX_W + 1)'(next_count_r);
+    next_count_r <= {next_count_r[ROOM_STAGES-3:0], slot_count_r[next_slot]};
+    room_ok_r <= room_r >= (RING_IDX_W + 1)'(next_count_r[ROOM_STAGES-2]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r  <= SETTLE_CYCLES;
+      pending_r <= '0;
       waiting_r <= 1'b0;
     end else begin
       if (settle_reload) settle_r <= SETTLE_CYCLES;
       else if (settle_r != '0) settle_r <= settle_r - 1'b1;
-      if (settle_r == '0) waiting_r <= (started_r != jobs_r) && !room_ok_r;
+      pending_r <= {pending_r[ROOM_STAGES-3:0], started_r != jobs_r};
+      waiting_r <= pending_r[ROOM_STAGES-2] &&
+          room_r < (RING_IDX_W + 1)'(next_count_r[ROOM_STAGES-2]);
     end
   end
 
   assign o_waiting = waiting_r;
 
-  // reserve index, advanced by the candidate count over two cycles
+  // reserve index
   assign rsv_wrap  = {1'b0, rsv_sum_r} - {1'b0, i_ring_span};
 
   always_ff @(posedge i_clk) begin
@@ -357,7 +362,7 @@ module ht_bus_queue
 
   assign o_ring_rsv = rsv_r;
 
-  // job start and loader: header words 0 to 14, then the candidate words
+  // job start and loader
   // the request of search is ignored in the start cycle and the one after it
   assign start = !ld_active_r && !job_start_r && !job_start_d_r && (started_r != jobs_r) &&
       settle_r == '0 && room_ok_r && i_job_req;
@@ -406,7 +411,7 @@ module ht_bus_queue
     end
   end
 
-  // header fields as their words return
+  // header fields
   always_ff @(posedge i_clk) begin
     if (start) hdr_r.cand_count <= slot_count_r[next_slot];
 
@@ -436,7 +441,7 @@ module ht_bus_queue
   assign o_job_start = job_start_r;
   assign o_job_hdr = hdr_r;
 
-  // assertions, kept from synthesis because its front end reads no implications
+  // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     jobs_r <= SLOTS_FULL && started_r <= jobs_r);

@@ -4,7 +4,7 @@ module ht_bus_regs
     input logic i_clk,
     input logic i_rst_n,
 
-    // axi4-lite slave, whose byte offset is ignored because registers are word aligned
+    // axi4-lite slave, address bits 1:0 unused
     // verilator lint_off UNUSEDSIGNAL
     input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
     input  logic                   i_axil_awvalid,
@@ -113,10 +113,10 @@ module ht_bus_regs
       REG_IRQ_STATUS: return WK_IRQ_STATUS;
       REG_IRQ_ENABLE: return WK_IRQ_ENABLE;
       REG_DOORBELL: return (strb == '0) ? WK_NONE : WK_DOORBELL;
-      REG_RING_BASE_LO: return WK_RING_BASE_LO;
-      REG_RING_BASE_HI: return WK_RING_BASE_HI;
-      REG_RING_SIZE: return WK_RING_SIZE;
-      REG_RING_RD: return WK_RING_RD;
+      REG_RING_BASE_LO: return (strb == '0) ? WK_NONE : WK_RING_BASE_LO;
+      REG_RING_BASE_HI: return (strb == '0) ? WK_NONE : WK_RING_BASE_HI;
+      REG_RING_SIZE: return (strb == '0) ? WK_NONE : WK_RING_SIZE;
+      REG_RING_RD: return (strb == '0) ? WK_NONE : WK_RING_RD;
       default: return WK_DECERR;
     endcase
   endfunction
@@ -179,7 +179,7 @@ module ht_bus_regs
   assign w_fire = i_axil_wvalid && o_axil_wready;
   assign b_fire = o_axil_bvalid && i_axil_bready;
 
-  // one write in flight, address and data taken in either order
+  // one write in flight
   assign o_axil_awready = i_rst_n && !aw_held_r;
   assign o_axil_wready = i_rst_n && !w_held_r;
   assign o_axil_bvalid = i_rst_n && (wr_state_r == WR_RESP);
@@ -304,7 +304,7 @@ module ht_bus_regs
     if (wr_state_r == WR_IDLE) wr_value_r <= merge_bytes(wr_old, wdata_r, wstrb_r);
   end
 
-  // read index span check, judged against the write index of the exec cycle
+  // read index span check
   always_ff @(posedge i_clk) begin
     if (wr_state_r == WR_EXEC) begin
       rd_in_range_r <= {1'b0, wr_value_r[RING_IDX_W-1:0]} < o_ring_span;
@@ -352,7 +352,7 @@ module ht_bus_regs
   assign o_ring_rd_write = rd_write_r;
   assign o_ring_clear = ring_clear_r;
 
-  // interrupt, a new event wins over a clear
+  // interrupt
   assign irq_event[IRQ_DONE] = i_job_done;
   assign irq_event[IRQ_ERROR] = i_job_done && i_job_error;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
@@ -371,7 +371,7 @@ module ht_bus_regs
 
   assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
 
-  // read channel, one read at a time
+  // read channel
   assign o_axil_arready = i_rst_n && !ar_held_r && !rvalid_r;
   assign o_axil_rvalid = i_rst_n && rvalid_r;
   assign o_axil_rdata = rdata_r;
@@ -426,7 +426,7 @@ module ht_bus_regs
     end
   end
 
-  // assertions, kept from synthesis because its front end reads no implications
+  // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
@@ -454,7 +454,7 @@ module ht_bus_regs
       !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid
       && !o_axil_rvalid && !o_irq);
 
-  // unmapped offsets answer DECERR, read-only ones SLVERR on a write
+  // response codes
   function automatic logic unmapped(input logic [WORD_ADDR_W-1:0] word_addr);
     logic [AXIL_ADDR_W-1:0] addr;
     addr = {word_addr, 2'b00};
@@ -481,9 +481,11 @@ module ht_bus_regs
       araddr_r
   ) ? RESP_DECERR : RESP_OKAY));
 
-  // a refused write changes no register
+  // refused and empty writes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_state_r == WR_EXEC && bresp_nxt != RESP_OKAY |-> !ring_we && !irq_enable_we);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_state_r != WR_IDLE && wstrb_r == '0 |-> !ring_we && !rd_accept);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> bresp_nxt == RESP_OKAY);
 `endif
 

@@ -85,10 +85,12 @@ task run_bus_test(string name, output bit handled, output string why);
     "reg_reset": test_reg_reset();
     "reg_strobes": test_reg_strobes();
     "ring_regs": test_ring_regs();
+    "ring_strobes": test_ring_strobes();
     "doorbell_checks": test_doorbell_checks();
     "written_flags": test_written_flags();
     "queue_full": test_queue_full();
     "status_wait": test_status_wait();
+    "status_start": test_status_start();
     "queue_config": test_queue_config();
     "ring_wrap": test_ring_wrap();
     "irq": test_irq();
@@ -381,6 +383,61 @@ task test_ring_regs();
   job = config_job(1);
   run_config_job(job, "job after the base write");
   check_quiet("ring registers");
+endtask
+
+// ring registers written with every strobe clear, while the indices are not zero
+task ring_writes_no_strobe(string what);
+  reg_write(REG_RING_BASE_LO, 32'hFFFF_FFF0, OKAY, 4'b0000, {what, ": RING_BASE_LO"});
+  reg_write(REG_RING_BASE_HI, 32'h0000_00FF, OKAY, 4'b0000, {what, ": RING_BASE_HI"});
+  reg_write(REG_RING_SIZE, 32'h0000_0010, OKAY, 4'b0000, {what, ": RING_SIZE"});
+  reg_write(REG_RING_RD, 32'h0000_0000, OKAY, 4'b0000, {what, ": RING_RD"});
+endtask
+
+task expect_ring(int wr, int rd, int rsv, string what);
+  reg_expect(REG_RING_BASE_LO, RING_AT[31:0], {what, ": RING_BASE_LO"});
+  reg_expect(REG_RING_BASE_HI, 32'(RING_AT[39:32]), {what, ": RING_BASE_HI"});
+  reg_expect(REG_RING_SIZE, 8, {what, ": RING_SIZE"});
+  reg_expect(REG_RING_WR, 32'(wr), {what, ": RING_WR"});
+  reg_expect(REG_RING_RD, 32'(rd), {what, ": RING_RD"});
+  reg_expect(REG_RING_RSV, 32'(rsv), {what, ": RING_RSV"});
+endtask
+
+task test_ring_strobes();
+  job_c job;
+
+  set_ring(RING_AT, 8);
+  set_irq_enable(2'b11);
+  job = config_job(5);
+  stage_job(job);
+  doorbell(job, OKAY, "first job");
+  wait_until_done(g_total, "first job");
+  for (longint g = 0; g < 3; g++) check_record(g);
+  reg_write(REG_RING_RD, 3, OKAY, 4'hF, "RING_RD after three records");
+  g_read = 3;
+  g_freed = 3;
+  g_freed_sent = 3;
+  ring_rd = 3;
+  wait_jobs_done(1, 10_000, "first job");
+  ring_writes_no_strobe("ring idle");
+  expect_ring(5, 3, 5, "after empty writes to an idle ring");
+
+  // the same writes while a job is running are answered OKAY and leave the ring alone
+  mem.b_hold = 1'b1;
+  job = config_job(4);
+  stage_job(job);
+  doorbell(job, OKAY, "job held by its write responses");
+  wait_b_waiting("held job");
+  expect_status(1, 1, 0, "held job");
+  ring_writes_no_strobe("job running");
+  expect_ring(5, 3, 9, "after empty writes while a job runs");
+  release_b();
+
+  // records keep their ring positions across the wrap
+  drain_ring(g_total, "held job");
+  job = config_job(6);
+  run_config_job(job, "job after the empty writes");
+  expect_ring(15, 15, 15, "after the last job");
+  check_quiet("ring strobes");
 endtask
 
 // doorbell refusals and the checks behind them
@@ -707,6 +764,77 @@ task test_status_wait();
   wait_jobs_done(2, 100_000, "filling and waiting jobs");
   drain_ring(g_total, "filling and waiting jobs");
   check_quiet("status wait");
+endtask
+
+// STATUS[4] within 8 cycles of a job start that leaves the next job without room, while a
+// RING_RD write lands 0 to 4 cycles after the reserve moves. The start follows the first
+// RING_RD write as in the unit manual (Job start), five cycles after its BVALID.
+task test_status_start();
+  job_c filler;
+  job_c first;
+  job_c second;
+  logic [31:0] data;
+  logic [1:0] wresp[2];
+  logic [1:0] rresp;
+
+  mem.set_low_pct(0);
+  mem.b_delay = 0;
+  set_irq_enable(2'b11);
+  for (int delay = 0; delay <= 4; delay++) begin
+    string what;
+    what = $sformatf("second RING_RD write %0d cycles later", delay);
+    set_ring(RING_AT, 8);
+    filler = config_job(7);
+    stage_job(filler);
+    doorbell(filler, OKAY, "job filling the ring");
+    wait_until_done(g_total, "job filling the ring");
+    wait_jobs_done(1, 10_000, "job filling the ring");
+    check_record(0);
+    check_record(1);
+
+    // 8 - (7 - 0) leaves one record of room for two, then eight
+    first = config_job(2);
+    stage_job(first);
+    doorbell(first, OKAY, "two-record job");
+    second = config_job(8);
+    stage_job(second);
+    doorbell(second, OKAY, "eight-record job");
+    wait_cycles(20);
+    expect_status(2, 0, 1, {what, ": both jobs waiting"});
+
+    // RING_RD 1 starts the first job, RING_RD 2 leaves the second job one record short
+    g_freed_sent = 2;
+    host.write(REG_RING_RD, 32'd1, 4'hF, wresp[0], 0);
+    fork
+      begin
+        repeat (delay) @(posedge vif.clk);
+        host.write(REG_RING_RD, 32'd2, 4'hF, wresp[1], 0);
+      end
+      begin
+        repeat (11) @(posedge vif.clk);
+        host.read(REG_STATUS, data, rresp, 0);
+      end
+    join
+    g_read  = 2;
+    g_freed = 2;
+    ring_rd = 2;
+    note_room();
+    for (int w = 0; w < 2; w++) begin
+      if (wresp[w] !== OKAY)
+        tb_error($sformatf("%s: RING_RD write %0d answered %s", what, w, resp_name(wresp[w])));
+    end
+    if (rresp !== OKAY) tb_error($sformatf("%s: STATUS read answered %s", what, resp_name(rresp)));
+    else if (!data[4])
+      tb_error($sformatf("%s: STATUS %08h eight cycles after the job start, bit 4 clear", what, data
+               ));
+    reg_expect(REG_RING_RSV, 9, {what, ": RING_RSV after the first job started"});
+    expect_status(2, 1, 1, {what, ": second job waiting"});
+
+    drain_ring(9, {what, ": first job"});
+    drain_ring(g_total, {what, ": second job"});
+    wait_jobs_done(3, 20_000, what);
+  end
+  check_quiet("status start");
 endtask
 
 // a job staged and queued with new settings while another runs
