@@ -122,8 +122,7 @@ module ht_bus
   logic job_error;
   job_stats_t job_stats;
 
-  // protection bits of the slave are ignored, and the master drives id 0 and needs
-  // responses in order, so the response ids are not looked at
+  // slave prot and the response ids of the id-0 master are not used
   // verilator lint_off UNUSEDSIGNAL
   logic [2:0] unused_prot;
   logic [AXI_ID_W-1:0] unused_id;

@@ -64,7 +64,7 @@ module ht_bus_rdm
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
 
-  // request pipeline: 81 c and 81 n by shifts, then base + 81 c in two halves
+  // request address pipeline
   logic fetch_fire;
   logic [DESC_PTR_W-1:0] reserved_r;
   logic p1_valid_r;
@@ -95,7 +95,7 @@ module ht_bus_rdm
   logic [LEN_W-1:0] p4_span_r;
   // verilator lint_on UNUSEDSIGNAL
 
-  // descriptors, read by the address issue and then by the realigner
+  // descriptor fifo
   logic [DESCS-1:0][BEAT_ADDR_W-1:0] desc_addr_r;
   logic [DESCS-1:0][OFFSET_W-1:0] desc_offset_r;
   logic [DESCS-1:0][NBEATS_W-1:0] desc_beats_r;
@@ -124,7 +124,7 @@ module ht_bus_rdm
   logic r_fire;
   logic r_last_fire;
 
-  // realigner: a two-beat window, chunk start counted from the older beat
+  // realigner
   logic rl_active_r;
   logic rl_load;
   logic [WIN_POS_W-1:0] rl_pos_r;
@@ -152,7 +152,7 @@ module ht_bus_rdm
   logic [CHUNK_IDX_W-1:0] out_idx_r;
   logic out_error_r;
 
-  // request intake, credited against free descriptors
+  // request intake
   assign o_fetch_ready = i_rst_n && reserved_r != DESC_PTR_W'(DESCS);
   assign fetch_fire = i_fetch_valid && o_fetch_ready;
 
@@ -208,7 +208,7 @@ module ht_bus_rdm
     end
   end
 
-  // address issue: bursts of up to 16 beats, cut at every 4 KB page
+  // address issue
   assign ar_load = !ar_active_r && desc_ar_ptr_r != desc_wr_ptr_r;
   assign to_page = (beat_r[PAGE_BEATS_W-1:4] == '1) ? BEATS_MAX - BEATS_W'(beat_r[3:0]) : BEATS_MAX;
   assign beats = (rem_r < NBEATS_W'(to_page)) ? BEATS_W'(rem_r) : to_page;
@@ -239,7 +239,7 @@ module ht_bus_rdm
     end
   end
 
-  // the page increment is registered, so a new page waits one cycle before its burst
+  // a new page waits one cycle for its registered increment
   always_ff @(posedge i_clk) begin
     page_next_r <= page_r + 1'b1;
     if (ar_load) begin
@@ -265,7 +265,7 @@ module ht_bus_rdm
   assign o_axi_arprot = '0;
   assign o_axi_arvalid = i_rst_n && arvalid_r;
 
-  // bursts in flight from address valid to last beat
+  // bursts in flight
   assign r_fire = i_axi_rvalid && o_axi_rready;
   assign r_last_fire = r_fire && i_axi_rlast;
 
@@ -274,7 +274,7 @@ module ht_bus_rdm
     else reads_r <= reads_r + READS_W'(ar_issue) - READS_W'(r_last_fire);
   end
 
-  // realigner: a beat is taken once the older one holds no byte still needed
+  // beat intake
   assign rl_load = !rl_active_r && desc_rl_ptr_r != desc_wr_ptr_r;
   assign o_axi_rready = i_rst_n && rl_active_r && rl_beats_r != '0 && rl_pos_r >= BEAT_STEP;
 
@@ -367,7 +367,7 @@ module ht_bus_rdm
   assign o_chunk_idx   = out_idx_r;
   assign o_chunk_error = out_error_r;
 
-  // assertions, kept from synthesis because its front end reads no implications
+  // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
@@ -452,8 +452,7 @@ module ht_bus_rdm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
 
-  // lemmas of the progress bound: beats of every request still to come, counted per descriptor
-  // as addressed and as owed by the memory after the address handshake
+  // progress bound lemmas
   localparam int TALLY_W = 12;
 
   logic [DESCS-1:0][TALLY_W-1:0] flight_r;
@@ -504,7 +503,7 @@ module ht_bus_rdm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_active_r |-> ar_ahead != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_active_r |-> rem_r != '0);
 
-  // realigner: whole CCEs left, and the bytes still to come cover them by less than a beat
+  // realigner lemmas
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rl_active_r |-> rl_cces_left_r != '0 && rl_cces_left_r <= FETCH_COUNT_W'(FETCH_CCES_MAX));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -515,8 +514,7 @@ module ht_bus_rdm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rl_active_r |-> rl_avail < rl_need + TALLY_W'(BEAT_BYTES));
 
-  // per descriptor: nothing outside the loaded ones, the realigner's beats still to come, and
-  // every later loaded descriptor whole
+  // descriptor lemmas
   for (genvar j = 0; j < DESCS; j++) begin : g_slot
     logic [DESC_IDX_W-1:0] ahead;
     logic [TALLY_W-1:0] to_come;
@@ -534,7 +532,7 @@ module ht_bus_rdm
     assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[j] < TALLY_W'(2 ** NBEATS_W));
   end
 
-  // the beats the memory owes are those addressed, the realigner's first
+  // beats owed by the memory
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       owed_r != '0 && rl_active_r && rl_beats_r != '0 |-> flight_r[rl_slot] != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_total_r == owed_r + offered);

@@ -64,8 +64,8 @@ module ht_bus_wrm
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
   localparam int FRESH_W = 2;
 
-  // record fifo, entries freed once sent on w
-  record_t rec_mem[REC_DEPTH];
+  // record fifo
+  record_t rec_mem_r[REC_DEPTH];
   logic [REC_PTR_W-1:0] rec_wr_ptr_r;
   logic [REC_PTR_W-1:0] rec_as_ptr_r;
   logic [REC_PTR_W-1:0] rec_w_ptr_r;
@@ -77,8 +77,8 @@ module ht_bus_wrm
   logic err_acc_r;
   logic pend_err_r;
 
-  // job statistics, one entry per job whose last record is in flight
-  job_stats_t stats_mem[STATS_DEPTH];
+  // job statistics fifo
+  job_stats_t stats_mem_r[STATS_DEPTH];
   logic [STATS_PTR_W-1:0] stats_wr_ptr_r;
   logic [STATS_PTR_W-1:0] stats_rd_ptr_r;
   logic stats_full;
@@ -130,8 +130,8 @@ module ht_bus_wrm
   logic job_error_r;
   job_stats_t job_stats_r;
 
-  // record intake, where the next job waits after a last record until that record
-  // has a burst, so a burst never holds the end of one job and the start of the next
+  // record intake
+  // after a job's last record, intake waits until that record has a burst to keep jobs apart.
   assign rec_count = rec_wr_ptr_r - rec_w_ptr_r;
   assign unassigned = rec_wr_ptr_r - rec_as_ptr_r;
   assign stats_full = (stats_wr_ptr_r - stats_rd_ptr_r) == STATS_PTR_W'(STATS_DEPTH);
@@ -140,8 +140,8 @@ module ht_bus_wrm
   assign rec_error = (i_rec.status == ST_BUS_ERROR) || (i_rec.status == ST_CONFIG_ERROR);
 
   always_ff @(posedge i_clk) begin
-    if (rec_fire) rec_mem[rec_wr_ptr_r[REC_IDX_W-1:0]] <= i_rec;
-    if (rec_fire && i_rec_last) stats_mem[stats_wr_ptr_r[STATS_PTR_W-2:0]] <= i_rec_stats;
+    if (rec_fire) rec_mem_r[rec_wr_ptr_r[REC_IDX_W-1:0]] <= i_rec;
+    if (rec_fire && i_rec_last) stats_mem_r[stats_wr_ptr_r[STATS_PTR_W-2:0]] <= i_rec_stats;
   end
 
   always_ff @(posedge i_clk) begin
@@ -167,7 +167,7 @@ module ht_bus_wrm
     end
   end
 
-  // address and burst limit of the ring position, two stages behind it
+  // ring address and burst limits
   assign to_page = (low_sum_r[PAGE_BEATS_W-1:4] == '1) ?
       BEATS_MAX - BEATS_W'(low_sum_r[3:0]) : BEATS_MAX;
   assign to_end = (to_end_r >= RING_IDX_W'(BURST_MAX)) ? BEATS_MAX : BEATS_W'(to_end_r);
@@ -242,7 +242,7 @@ module ht_bus_wrm
   assign o_axi_awprot = '0;
   assign o_axi_awvalid = i_rst_n && awvalid_r;
 
-  // write data, which may run ahead of its address
+  // write data
   assign w_load = (rec_w_ptr_r != rec_as_ptr_r) && (!wvalid_r || i_axi_wready);
   assign w_burst_end = (w_beat_r == burst_len_r[burst_w_ptr_r[BURST_IDX_W-1:0]] - 1'b1);
 
@@ -270,7 +270,7 @@ module ht_bus_wrm
 
   always_ff @(posedge i_clk) begin
     if (w_load) begin
-      wdata_r <= rec_mem[rec_w_ptr_r[REC_IDX_W-1:0]];
+      wdata_r <= rec_mem_r[rec_w_ptr_r[REC_IDX_W-1:0]];
       wlast_r <= w_burst_end;
     end
   end
@@ -315,7 +315,7 @@ module ht_bus_wrm
 
   always_ff @(posedge i_clk) begin
     if (b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]])
-      job_stats_r <= stats_mem[stats_rd_ptr_r[STATS_PTR_W-2:0]];
+      job_stats_r <= stats_mem_r[stats_rd_ptr_r[STATS_PTR_W-2:0]];
   end
 
   assign o_ring_wr   = ring_wr_r;
@@ -323,7 +323,7 @@ module ht_bus_wrm
   assign o_job_error = job_error_r;
   assign o_job_stats = job_stats_r;
 
-  // assertions, kept from synthesis because its front end reads no implications
+  // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
@@ -381,7 +381,7 @@ module ht_bus_wrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_wvalid |-> o_axi_wlast == (w_sent_r == burst_len_r[w_burst_r[BURST_IDX_W-1:0]] - 1'b1));
 
-  // the write index advances by every record answered, whatever the response
+  // write index per response
   logic [  RING_IDX_W:0] wr_sum;
   logic [RING_IDX_W-1:0] wr_expect_r;
 
@@ -396,7 +396,7 @@ module ht_bus_wrm
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_wr == wr_expect_r);
 
-  // a job ends in error when one of its records was an error or got an error response
+  // job error flag
   logic [STATS_DEPTH-1:0] rec_err_job_r;
   logic b_err_seen_r;
 
@@ -460,8 +460,7 @@ module ht_bus_wrm
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
 
-  // every record answered at most REC_BOUND cycles after it was taken, the oldest record of a
-  // burst standing for the burst
+  // record latency bound
   logic [31:0] cycle_r;
   logic [31:0] taken_at_r[1<<SEQ_W];
   logic [SEQ_W-1:0] in_seq_r;
@@ -483,7 +482,7 @@ module ht_bus_wrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mem_kept_r && b_fire |-> cycle_r - taken_at_r[out_seq_r] <= 32'(REC_BOUND));
 
-  // a job is done in the cycle after the response of its last record
+  // job done timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]] |=> o_job_done);
 `endif
