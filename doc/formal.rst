@@ -329,11 +329,18 @@ the reset after the first cycle.
    * - one write response per address and data pair, one read at a time
      - regs
    * - DECERR for every unmapped offset (reads return zero), SLVERR for a write
-       to a read-only register, OKAY for the interrupt registers and an
-       all-clear doorbell, ``ID`` reads its value
+       to a read-only register, OKAY for the interrupt registers and for an
+       all-clear write to the doorbell or a ring register, ``ID`` reads its
+       value
      - regs
    * - a write answered SLVERR or DECERR leaves the ring registers, the read
        index and the interrupt enable unchanged
+     - regs
+   * - an all-clear write to the doorbell or a ring register changes no ring
+       register and clears no index
+     - regs
+   * - ``STATUS[4]`` equals the ring-wait condition of the oldest job not
+       started, four cycles earlier
      - regs
 
 Read errors are checked on the first request after reset, of one or two CCEs
