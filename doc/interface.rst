@@ -450,8 +450,8 @@ candidate count, so a started job never waits for ring space.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while
 no job is queued or running. Such a write clears all three indices unless it
-writes no byte. A size of 0
-or above 32768 is refused with SLVERR. ``RING_RD`` can be written at any time.
+writes no byte. A size of 0 or above 32768 is refused with SLVERR. ``RING_RD``
+can be written at any time.
 A value ``v`` is taken when ``v`` is below 2 ``RING_SIZE`` and
 (``v`` - ``RING_RD``) mod 2 ``RING_SIZE`` is at most
 (``RING_WR`` - ``RING_RD``) mod 2 ``RING_SIZE``, and is refused with SLVERR
