@@ -179,6 +179,12 @@ Register and bus tests
        behind itself) and inside it taken. Base and size refused while a job
        runs and while one waits for room. A record whose write response is
        held cannot be released. Base or size writes clear all three indices.
+   * - ``ring_strobes``
+     - ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``RING_RD`` written
+       with every strobe clear while the indices are not zero, first with the
+       ring idle and then while a job runs. Each write is answered OKAY, and
+       the ring registers and all three indices keep their values. Later jobs
+       write their records at the positions that follow.
    * - ``doorbell_checks``
      - Every doorbell refusal: ring size 0, candidate count 0, 49 and 63,
        RNTI count 0, 5 and 7, LLR base bits 3:0 set, more candidates than ring
@@ -203,6 +209,12 @@ Register and bus tests
        ``RING_RD`` write while the running job is done one to four cycles
        after it. ``STATUS`` read nine cycles after the write's response must
        have bit 4 clear, and the test fails if the job done misses that window.
+   * - ``status_start``
+     - A job start leaves the next job without room, and a second ``RING_RD``
+       write that frees too little lands 0 to 4 cycles after the reserve
+       index moves. ``STATUS[4]`` read eight cycles after the start must be
+       set. The start cycle is taken from *Houting-SCL bus unit*, section Job
+       start.
    * - ``queue_config``
      - Two jobs staged and queued with other bases, counts, RNTI counts and
        candidates while a 40-candidate job runs with its write responses held.
