@@ -23,14 +23,21 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        burst starts no earlier than the latency (default 40 cycles) after its
        address handshake, and bursts return in order. Every ready and every
        memory-side valid is low with a set probability per channel (default
-       50 %), optionally with at most one low cycle in a row. Read and write
-       errors are injected by address range, per 16-byte beat. An errored
-       write burst is not stored. Write responses can be held back.
+       50 %), optionally with at most one low cycle in a row. ``ARREADY``,
+       ``AWREADY`` and ``WREADY`` are drawn every cycle whether or not a valid
+       waits, so a valid finds its ready already high or waits for it, at
+       random. Read and write errors are injected by address range, per
+       16-byte beat. An errored write burst is not stored. Write responses can
+       be held back.
    * - AXI4-Lite host
      - ``ht_tb_env_pkg.sv`` (``host_c``)
      - Write with strobes and read, each with random gaps before the address,
        data and response handshakes (AW before W, W before AW or both
-       together). Any ``AxPROT`` can be given.
+       together). Any ``AxPROT`` can be given. With a ready-ahead share
+       (``+HOST_AHEAD=P``, default 0), each access raises ``BREADY`` or
+       ``RREADY`` with its address with probability P %, so the ready is high
+       before the response is valid. These draws use their own stream of the
+       seed, so the gaps of a seed do not change with P.
    * - Channel plant
      - ``ht_tb_pkg.sv`` (``plant_job``)
      - Builds the CORESET of a job from a vector file: CCEs 0 to the highest
@@ -90,7 +97,10 @@ py3gpp's SC decoder before it is written.
 
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
-are known without decoding and the tests do not depend on the decoder.
+are known without decoding and the tests do not depend on the decoder. These
+tests run with ``+HOST_AHEAD=50``. A test run with a share between 1 and 99
+fails unless it took write and read responses both with and without the ready
+ahead, and prints how many of each.
 
 Protocol checker
 ----------------
@@ -141,10 +151,10 @@ The testbench is compiled with::
      --top-module ht_tb -GCACHE_EN=1 -GADAPTIVE_EN=1
 
 and run from the repository root as ``Vht_tb +TEST=name [+VEC=file] [+SEED=n]
-+verilator+rand+reset+2 +verilator+seed+n``. ``dv/tests/testlist.txt`` lists
-every test with its arguments, and each runs on both builds. A test prints
-exactly one line ``TEST name PASS`` or ``TEST name FAIL: reason``. ``+DUMP``
-prints every record read back.
+[+HOST_AHEAD=P] +verilator+rand+reset+2 +verilator+seed+n``.
+``dv/tests/testlist.txt`` lists every test with its arguments, and each runs
+on both builds. A test prints exactly one line ``TEST name PASS`` or ``TEST
+name FAIL: reason``. ``+DUMP`` prints every record read back.
 
 A decode test that passes every check but was compiled with ``HT_TB_NO_REF``
 defined fails with the reason ``no reference model``.
@@ -733,6 +743,10 @@ that reach each one.
    * - ``c_axil_b_stall``, ``c_axil_r_stall``
      - a register response waiting for the host
      - random tests, every test
+   * - ``c_axil_b_ahead``, ``c_axil_r_ahead``
+     - a register response taken by a ready that was high in the cycle
+       before the response became valid
+     - bus tests
    * - ``c_irq``
      - ``o_irq`` high
      - ``irq``, decode tests

@@ -168,11 +168,25 @@ module ht_tb
   task automatic finish_test(string reason);
     if (finished) return;
     finished = 1'b1;
+    if (reason == "" && errors == 0) reason = host_modes_used();
     if (reason == "" && errors > 0) reason = first_error;
     if (reason == "") $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL: %s", test_name, reason);
     $finish;
   endtask
+
+  // a test run with a ready-ahead share must have taken responses both ways
+  function automatic string host_modes_used();
+    host_c host;
+    host = env.host;
+    if (host.ahead_pct <= 0 || host.ahead_pct >= 100) return "";
+    $display("host: %0d writes and %0d reads with the ready ahead, %0d and %0d without",
+             host.ahead_writes, host.ahead_reads, host.late_writes, host.late_reads);
+    if (host.ahead_writes == 0 || host.late_writes == 0 || host.ahead_reads == 0 ||
+        host.late_reads == 0)
+      return "the host did not take write and read responses both with and without the ready ahead";
+    return "";
+  endfunction
 
   always @(posedge clk) begin
     if (errors > 0 && !finished) finish_test(first_error);
@@ -184,6 +198,7 @@ module ht_tb
     string why;
     bit extra;
     int unsigned seed;
+    int ahead;
     finished = 1'b0;
     errors = 0;
     notes = 0;
@@ -199,7 +214,8 @@ module ht_tb
     env.seed = seed;
     env.rng  = seed * 32'h9E37_79B9 + 1;
     env.mem.set_defaults(seed);
-    env.host.configure(seed, 2);
+    if (!$value$plusargs("HOST_AHEAD=%d", ahead)) ahead = 0;
+    env.host.configure(seed, 2, ahead);
 
     // a single reset cycle from random state in rand_init, eight elsewhere
     repeat (2) @(posedge clk);

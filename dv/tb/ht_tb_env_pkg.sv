@@ -15,7 +15,11 @@ package ht_tb_env_pkg;
 
     function new(virtual ht_tb_if vif);
       this.vif = vif;
-      configure(1, 2);
+      configure(1, 2, 0);
+      ahead_writes = 0;
+      ahead_reads = 0;
+      late_writes = 0;
+      late_reads = 0;
       write_busy = 1'b0;
       read_busy = 1'b0;
       vif.axil_awvalid = 1'b0;
@@ -33,6 +37,8 @@ package ht_tb_env_pkg;
 
     int unsigned rng;
     int gap_max;
+    int unsigned ahead_rng;
+    int ahead_pct;
     bit write_busy;
     bit read_busy;
 
@@ -43,17 +49,29 @@ package ht_tb_env_pkg;
     longint last_ar_cycle;
     longint last_r_cycle;
     bit last_aborted;
+    int ahead_writes;
+    int ahead_reads;
+    int late_writes;
+    int late_reads;
 
-    function void configure(int unsigned seed, int gaps);
+    // The ready-ahead draws have their own stream, so the gaps of a seed stay as they were. A
+    // negative share keeps the one set before.
+    function void configure(int unsigned seed, int gaps, int ahead = -1);
       rng = seed ^ 32'h2545_f491;
       gap_max = gaps;
+      ahead_rng = seed ^ 32'h6a09_e667;
+      if (ahead >= 0) ahead_pct = ahead;
     endfunction
 
     function int draw_gap();
       return (gap_max == 0) ? 0 : int'(rand_range(rng, 0, gap_max));
     endfunction
 
-
+    // BREADY or RREADY high from the start of the access, before the response can be valid
+    function bit draw_ahead();
+      if (ahead_pct <= 0) return 1'b0;
+      return (next_rand(ahead_rng) % 100) < 32'(ahead_pct);
+    endfunction
 
     // called together with the reset, away from the rising edge. Accesses in progress end at
     // the next edge.
@@ -73,12 +91,18 @@ package ht_tb_env_pkg;
       int b_gap;
       bit aw_done;
       bit w_done;
+      bit ahead;
       while (write_busy) @(posedge vif.clk);
       write_busy = 1'b1;
       last_aborted = 1'b0;
       aw_gap = (gaps < 0) ? draw_gap() : gaps;
       w_gap = (gaps < 0) ? draw_gap() : gaps;
       b_gap = (gaps < 0) ? draw_gap() : gaps;
+      ahead = draw_ahead();
+      if (ahead) begin
+        b_gap = 0;
+        vif.axil_bready <= 1'b1;
+      end
       aw_done = 1'b0;
       w_done = 1'b0;
       resp = 2'bxx;
@@ -123,6 +147,8 @@ package ht_tb_env_pkg;
           resp = vif.axil_bresp;
           last_b_cycle = vif.cycle;
           vif.axil_bready <= 1'b0;
+          if (ahead) ahead_writes++;
+          else late_writes++;
           break;
         end
       end
@@ -134,10 +160,16 @@ package ht_tb_env_pkg;
               input int gaps = -1, input logic [2:0] prot = 3'b000);
       int ar_gap;
       int r_gap;
+      bit ahead;
       while (read_busy) @(posedge vif.clk);
       read_busy = 1'b1;
       ar_gap = (gaps < 0) ? draw_gap() : gaps;
       r_gap = (gaps < 0) ? draw_gap() : gaps;
+      ahead = draw_ahead();
+      if (ahead) begin
+        r_gap = 0;
+        vif.axil_rready <= 1'b1;
+      end
       resp = 2'bxx;
       data = 'x;
       forever begin
@@ -172,6 +204,8 @@ package ht_tb_env_pkg;
           resp = vif.axil_rresp;
           last_r_cycle = vif.cycle;
           vif.axil_rready <= 1'b0;
+          if (ahead) ahead_reads++;
+          else late_reads++;
           break;
         end
       end
