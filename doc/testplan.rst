@@ -263,6 +263,20 @@ the memory keeps to the conditions of the job bound.
      - The same DCI on overlapping candidates: found on the first in job
        order, duplicate records naming it on the others. At least one
        duplicate must be seen.
+   * - ``dup_signature``
+     - ``dup_signature``
+     - Two DCIs for the same RNTI and A = 40 on overlapping candidates (level
+       8 and level 16 from CCE 0), whose payloads differ in bits 0 and 24, so
+       the XOR of their 24-bit words, the signature of the compare table in
+       *Houting-SCL search unit*, is the same. The level-8 DCI is written at
+       LLR magnitude 1 over CCEs 0 to 7 of the level-16 DCI at magnitude 8.
+       Level 8 then sees only its own codeword, and at level 16 repetition
+       combining adds CCEs 8 to 15, so every combined LLR has the sign of the
+       level-16 codeword. Candidates 0 (level 8) and 1 (level 16) must both be
+       found with their own payloads after the full compare of 1 against 0.
+       Candidate 2 (level 16 again) must be a duplicate of 1 after an unequal
+       compare with 0, and candidate 3 (level 8 again) a duplicate of 0.
+       The test fails if the vector file does not give such a pair.
    * - ``noise_only``
      - ``noise_only``
      - Noise-only candidates: no found or duplicate record.

@@ -156,6 +156,7 @@ module ht_tb
   `include "ht_tb_extra_tests.svh"
   `include "ht_tb_system_tests.svh"
   `include "ht_tb_line_tests.svh"
+  `include "ht_tb_corner_tests.svh"
 
   always @(posedge clk) begin
     if (env != null)
@@ -226,6 +227,7 @@ module ht_tb
     run_system_test(test_name, extra, why);
     if (!extra) run_extra_test(test_name, extra, why);
     if (!extra) run_line_test(test_name, extra, why);
+    if (!extra) run_corner_test(test_name, extra, why);
     if (!extra) env.run_test(test_name, why);
     finish_test(why);
   end
