@@ -232,6 +232,20 @@ Register and bus tests
    * - ``write_error``
      - ``SLVERR`` on the write of record 3: the record is lost, ``RING_WR``
        still advances, the job is done and ``ERROR`` is set.
+   * - ``ring_wrap_max``
+     - A ring of 32,768 records taken through the wrap of its indices from
+       65,535 to 0. The indices can reach their top only through records, so
+       1,365 jobs of 48 config-error candidates bring them to 65,520, with
+       the host gaps at zero, every memory ready high and the records
+       released every 4,096. The next job crosses the wrap, its records split
+       at the ring end. ``RING_RSV`` and ``RING_WR`` must read 32 after it,
+       ``RING_RD`` of 33 (past ``RING_WR``) and 65,519 (behind itself) are
+       refused, 65,535, 0 and 32 are taken in turn, and one more job runs.
+       The test is not in ``dv/tests/testlist.txt`` and runs only by hand
+       (``+TEST=ring_wrap_max +HOST_AHEAD=50``), because it takes about
+       508,000 cycles (82 s on the default build and 86 s on the base
+       build). The register port sets the pace, 53 writes of about seven
+       cycles for every 48 records.
 
 Decode tests
 ------------

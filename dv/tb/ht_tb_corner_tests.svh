@@ -84,11 +84,103 @@ task automatic test_dup_signature(output string why);
   end
 endtask
 
+// Ring of the largest size, run through the wrap of its indices from 65535 to 0. Every index can
+// reach its top only through records, so jobs of 48 config-error candidates fill the ring, and a
+// job that straddles the wrap is followed by read-index writes on both sides of it.
+task automatic test_ring_wrap_max(output string why);
+  localparam int JOB_CANDS = CAND_MAX;
+  localparam int INDEX_SPAN = 2 * RING_SIZE_MAX;
+  localparam int FREE_BATCH = 4096;
+  int fillers;
+  longint start;
+  job_c job;
+
+  why = "";
+  fillers = INDEX_SPAN / JOB_CANDS;
+  env.host.configure(env.seed, 0);
+  env.mem.set_low_pct(0);
+  env.mem.b_delay = 0;
+  env.set_ring(RING_AT, RING_SIZE_MAX);
+  env.set_irq_enable(2'b00);
+  start = tbif.cycle;
+
+  // filler jobs, up to one job short of the wrap
+  for (int n = 0; n < fillers; n++) begin
+    while (env.jobs.size() - env.jobs_done > SLOTS - 2) @(posedge clk);
+    job = env.config_job(JOB_CANDS);
+    env.stage_job(job, 1'b0);
+    env.doorbell(job, OKAY, $sformatf("filler job %0d", n));
+    if (env.g_done - env.g_read >= FREE_BATCH) free_records(env.done_before(tbif.cycle - 2));
+    if (errors > 0) return;
+  end
+  env.wait_jobs_done(fillers, 1_000_000, "filler jobs");
+  env.wait_cycles(4);
+  free_records(env.g_done);
+  env.reg_expect(REG_RING_WR, 32'(env.ring_index(env.g_total)), "RING_WR before the wrap");
+  env.reg_expect(REG_RING_RSV, 32'(env.ring_index(env.g_total)), "RING_RSV before the wrap");
+  env.reg_expect(REG_RING_RD, 32'(env.ring_index(env.g_total)), "RING_RD before the wrap");
+  $display("ring_wrap_max: indices at %0d after %0d cycles", env.ring_index(env.g_total),
+           tbif.cycle - start);
+
+  // the job across the wrap, its records split at the ring end
+  job = env.config_job(JOB_CANDS, 2);
+  env.stage_job(job, 1'b0);
+  env.doorbell(job, OKAY, "job across the wrap");
+  env.wait_jobs_done(fillers + 1, 100_000, "job across the wrap");
+  env.wait_cycles(4);
+  env.reg_expect(REG_RING_RSV, 32'(env.ring_index(env.g_total)), "RING_RSV after the wrap");
+  env.reg_expect(REG_RING_WR, 32'(env.ring_index(env.g_total)), "RING_WR after the wrap");
+  if (env.ring_index(env.g_total) >= JOB_CANDS) begin
+    why = $sformatf("the job did not cross the wrap, indices end at %0d",
+                    env.ring_index(env.g_total));
+    return;
+  end
+
+  // read index span from before the wrap to after it
+  begin
+    int rd;
+    int wr;
+    rd = env.ring_rd;
+    wr = env.ring_index(env.g_total);
+    env.reg_write(REG_RING_RD, 32'(wr + 1), SLVERR, 4'hF, "RING_RD past RING_WR after the wrap");
+    env.reg_write(REG_RING_RD, 32'(rd - 1), SLVERR, 4'hF, "RING_RD behind itself before the wrap");
+    env.reg_expect(REG_RING_RD, 32'(rd), "RING_RD after refused writes");
+    for (longint g = env.g_read; g < env.g_total; g++) env.check_record(g);
+    env.g_freed_sent = env.g_total;
+    env.reg_write(REG_RING_RD, 32'(INDEX_SPAN - 1), OKAY, 4'hF, "RING_RD at its largest value");
+    env.reg_write(REG_RING_RD, 32'h0, OKAY, 4'hF, "RING_RD wrapped to 0");
+    env.reg_write(REG_RING_RD, 32'(wr), OKAY, 4'hF, "RING_RD to RING_WR after the wrap");
+    env.g_read  = env.g_total;
+    env.g_freed = env.g_total;
+    env.ring_rd = wr;
+    env.note_room();
+  end
+
+  // an ordinary job after the wrap
+  job = env.config_job(JOB_CANDS, 3);
+  env.run_config_job(job, "job after the wrap");
+  env.check_quiet("ring wrap at the largest size");
+  $display("ring_wrap_max: %0d records in %0d cycles", env.g_total, tbif.cycle - start);
+endtask
+
+// records up to g checked and handed back to the ring
+task automatic free_records(longint upto);
+  if (upto <= env.g_read) return;
+  for (longint g = env.g_read; g < upto; g++) env.check_record(g);
+  env.g_freed_sent = upto;
+  env.reg_write(REG_RING_RD, 32'(env.ring_index(upto)), OKAY, 4'hF, "freeing records");
+  env.g_read  = upto;
+  env.g_freed = upto;
+  env.ring_rd = env.ring_index(upto);
+  env.note_room();
+endtask
+
 task automatic run_corner_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
   case (name)
     "dup_signature": test_dup_signature(why);
+    "ring_wrap_max": test_ring_wrap_max(why);
     default: handled = 1'b0;
   endcase
   if (handled && why == "" && errors == 0 && !REF_MODEL && name == "dup_signature")
