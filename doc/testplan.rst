@@ -33,11 +33,13 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
      - ``ht_tb_env_pkg.sv`` (``host_c``)
      - Write with strobes and read, each with random gaps before the address,
        data and response handshakes (AW before W, W before AW or both
-       together). Any ``AxPROT`` can be given. With a ready-ahead share
-       (``+HOST_AHEAD=P``, default 0), each access raises ``BREADY`` or
-       ``RREADY`` with its address with probability P %, so the ready is high
-       before the response is valid. These draws use their own stream of the
-       seed, so the gaps of a seed do not change with P.
+       together). Any ``AxPROT`` can be given. The response ready rises
+       after the last address or data handshake and the drawn gap. With a
+       ready-ahead share (``+HOST_AHEAD=P``, default 0), an access raises
+       ``BREADY`` or ``RREADY`` with its address instead, with probability
+       P %, so the ready is already high when the address is taken. These
+       draws use their own stream of the seed, so the gaps of a seed do not
+       change with P.
    * - Channel plant
      - ``ht_tb_pkg.sv`` (``plant_job``)
      - Builds the CORESET of a job from a vector file: CCEs 0 to the highest
@@ -772,8 +774,8 @@ that reach each one.
      - a register response waiting for the host
      - random tests, every test
    * - ``c_axil_b_ahead``, ``c_axil_r_ahead``
-     - a register response taken by a ready that was high in the cycle
-       before the response became valid
+     - ``BREADY`` high at the address or data handshake of a write,
+       ``RREADY`` high at the address handshake of a read
      - bus tests
    * - ``c_irq``
      - ``o_irq`` high

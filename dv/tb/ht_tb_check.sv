@@ -357,15 +357,6 @@ module ht_tb_check
 
   always @(posedge i_clk) rst_seen_low <= !i_rst_n;
 
-  // register port ready held ahead of its response
-  logic axil_b_early;
-  logic axil_r_early;
-
-  always @(posedge i_clk) begin
-    axil_b_early <= i_axil_bready && !o_axil_bvalid;
-    axil_r_early <= i_axil_rready && !o_axil_rvalid;
-  end
-
   c_reads_max :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) reads_open == READS_MAX);
   c_read_16_beats :
@@ -429,9 +420,10 @@ module ht_tb_check
   c_axil_r_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid && !i_axil_rready);
   c_axil_b_ahead :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) axil_b_hs && axil_b_early);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (axil_aw_hs || axil_w_hs) && i_axil_bready);
   c_axil_r_ahead :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) axil_r_hs && axil_r_early);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) axil_ar_hs && i_axil_rready);
   c_irq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
 
