@@ -37,9 +37,10 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        after the last address or data handshake and the drawn gap. With a
        ready-ahead share (``+HOST_AHEAD=P``, default 0), an access raises
        ``BREADY`` or ``RREADY`` with its address instead, with probability
-       P %, so the ready is already high when the address is taken. These
-       draws use their own stream of the seed, so the gaps of a seed do not
-       change with P.
+       P %, so the ready is already high when the address is taken. The
+       ready then stays high while the port is idle, until an access without
+       it starts. These draws use their own stream of the seed, so the gaps
+       of a seed do not change with P.
    * - Channel plant
      - ``ht_tb_pkg.sv`` (``plant_job``)
      - Builds the CORESET of a job from a vector file: CCEs 0 to the highest

@@ -67,7 +67,8 @@ package ht_tb_env_pkg;
       return (gap_max == 0) ? 0 : int'(rand_range(rng, 0, gap_max));
     endfunction
 
-    // BREADY or RREADY high from the start of the access, before the response can be valid
+    // BREADY or RREADY high from the start of the access, before the response can be valid, and
+    // left high after it until an access without the ready ahead starts
     function bit draw_ahead();
       if (ahead_pct <= 0) return 1'b0;
       return (next_rand(ahead_rng) % 100) < 32'(ahead_pct);
@@ -99,10 +100,8 @@ package ht_tb_env_pkg;
       w_gap = (gaps < 0) ? draw_gap() : gaps;
       b_gap = (gaps < 0) ? draw_gap() : gaps;
       ahead = draw_ahead();
-      if (ahead) begin
-        b_gap = 0;
-        vif.axil_bready <= 1'b1;
-      end
+      b_gap = ahead ? 0 : b_gap;
+      vif.axil_bready <= ahead;
       aw_done = 1'b0;
       w_done = 1'b0;
       resp = 2'bxx;
@@ -146,9 +145,9 @@ package ht_tb_env_pkg;
         if (vif.axil_bready && vif.axil_bvalid) begin
           resp = vif.axil_bresp;
           last_b_cycle = vif.cycle;
-          vif.axil_bready <= 1'b0;
           if (ahead) ahead_writes++;
           else late_writes++;
+          vif.axil_bready <= ahead;
           break;
         end
       end
@@ -166,10 +165,8 @@ package ht_tb_env_pkg;
       ar_gap = (gaps < 0) ? draw_gap() : gaps;
       r_gap = (gaps < 0) ? draw_gap() : gaps;
       ahead = draw_ahead();
-      if (ahead) begin
-        r_gap = 0;
-        vif.axil_rready <= 1'b1;
-      end
+      r_gap = ahead ? 0 : r_gap;
+      vif.axil_rready <= ahead;
       resp = 2'bxx;
       data = 'x;
       forever begin
@@ -203,9 +200,9 @@ package ht_tb_env_pkg;
           data = vif.axil_rdata;
           resp = vif.axil_rresp;
           last_r_cycle = vif.cycle;
-          vif.axil_rready <= 1'b0;
           if (ahead) ahead_reads++;
           else late_reads++;
+          vif.axil_rready <= ahead;
           break;
         end
       end
