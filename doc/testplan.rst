@@ -246,9 +246,9 @@ Register and bus tests
        refused, 65,535, 0 and 32 are taken in turn, and one more job runs.
        The test is not in ``dv/tests/testlist.txt`` and runs only by hand
        (``+TEST=ring_wrap_max +HOST_AHEAD=50``), because it takes about
-       508,000 cycles (82 s on the default build and 86 s on the base
-       build). The register port sets the pace, 53 writes of about seven
-       cycles for every 48 records.
+       508,000 cycles, which took 70 to 86 s on either build. The register
+       port sets the pace, 53 writes of about seven cycles for every 48
+       records.
 
 Decode tests
 ------------
