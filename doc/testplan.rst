@@ -23,18 +23,28 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        burst starts no earlier than the latency (default 40 cycles) after its
        address handshake, and bursts return in order. Every ready and every
        memory-side valid is low with a set probability per channel (default
-       50 %), optionally with at most one low cycle in a row. Read and write
-       errors are injected by address range, per 16-byte beat. An errored
-       write burst is not stored. Write responses can be held back. Two
-       options serve the port rule tests: readies that rise only in the cycle
-       after their valid (``AWREADY`` and ``WREADY`` also wait for the other
-       write channel or for an open burst), and random ``RID`` and ``BID``.
+       50 %), optionally with at most one low cycle in a row. ``ARREADY``,
+       ``AWREADY`` and ``WREADY`` are drawn every cycle whether or not a valid
+       waits, so a valid finds its ready already high or waits for it, at
+       random. Read and write errors are injected by address range, per
+       16-byte beat. An errored write burst is not stored. Write responses can
+       be held back. Two options serve the port rule tests: readies that rise
+       only in the cycle after their valid (``AWREADY`` and ``WREADY`` also
+       wait for the other write channel or for an open burst), and random
+       ``RID`` and ``BID``.
    * - AXI4-Lite host
      - ``ht_tb_env_pkg.sv`` (``host_c``)
      - Write with strobes and read, each with random gaps before the address,
        data and response handshakes (AW before W, W before AW or both
-       together). Any ``AxPROT`` can be given. ``BREADY`` and ``RREADY`` can
-       be held until the response is valid.
+       together). Any ``AxPROT`` can be given. The response ready rises
+       after the last address or data handshake and the drawn gap. With a
+       ready-ahead share (``+HOST_AHEAD=P``, default 0), an access raises
+       ``BREADY`` or ``RREADY`` with its address instead, with probability
+       P %, so the ready is already high when the address is taken. The
+       ready then stays high while the port is idle, until an access without
+       it starts. These draws use their own stream of the seed, so the gaps
+       of a seed do not change with P. For the port rule tests ``BREADY`` and
+       ``RREADY`` can instead be held until the response is valid.
    * - Channel plant
      - ``ht_tb_pkg.sv`` (``plant_job``)
      - Builds the CORESET of a job from a vector file: CCEs 0 to the highest
@@ -94,7 +104,10 @@ py3gpp's SC decoder before it is written.
 
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
-are known without decoding and the tests do not depend on the decoder.
+are known without decoding and the tests do not depend on the decoder. These
+tests run with ``+HOST_AHEAD=50``. A test run with a share between 1 and 99
+fails unless it took write and read responses both with and without the ready
+ahead, and prints how many of each.
 
 Protocol checker
 ----------------
@@ -145,10 +158,10 @@ The testbench is compiled with::
      --top-module ht_tb -GCACHE_EN=1 -GADAPTIVE_EN=1
 
 and run from the repository root as ``Vht_tb +TEST=name [+VEC=file] [+SEED=n]
-+verilator+rand+reset+2 +verilator+seed+n``. ``dv/tests/testlist.txt`` lists
-every test with its arguments, and each runs on both builds. A test prints
-exactly one line ``TEST name PASS`` or ``TEST name FAIL: reason``. ``+DUMP``
-prints every record read back.
+[+HOST_AHEAD=P] +verilator+rand+reset+2 +verilator+seed+n``.
+``dv/tests/testlist.txt`` lists every test with its arguments, and each runs
+on both builds. A test prints exactly one line ``TEST name PASS`` or ``TEST
+name FAIL: reason``. ``+DUMP`` prints every record read back.
 
 A decode test that passes every check but was compiled with ``HT_TB_NO_REF``
 defined fails with the reason ``no reference model``.
@@ -243,6 +256,20 @@ Register and bus tests
    * - ``write_error``
      - ``SLVERR`` on the write of record 3: the record is lost, ``RING_WR``
        still advances, the job is done and ``ERROR`` is set.
+   * - ``ring_wrap_max``
+     - A ring of 32,768 records taken through the wrap of its indices from
+       65,535 to 0. The indices can reach their top only through records, so
+       1,365 jobs of 48 config-error candidates bring them to 65,520, with
+       the host gaps at zero, every memory ready high and the records
+       released every 4,096. The next job crosses the wrap, its records split
+       at the ring end. ``RING_RSV`` and ``RING_WR`` must read 32 after it,
+       ``RING_RD`` of 33 (past ``RING_WR``) and 65,519 (behind itself) are
+       refused, 65,535, 0 and 32 are taken in turn, and one more job runs.
+       The test is not in ``dv/tests/testlist.txt`` and runs only by hand
+       (``+TEST=ring_wrap_max +HOST_AHEAD=50``), because it takes about
+       508,000 cycles, which took 70 to 86 s on either build. The register
+       port sets the pace, 53 writes of about seven cycles for every 48
+       records.
 
 Decode tests
 ------------
@@ -274,6 +301,20 @@ the memory keeps to the conditions of the job bound.
      - The same DCI on overlapping candidates: found on the first in job
        order, duplicate records naming it on the others. At least one
        duplicate must be seen.
+   * - ``dup_signature``
+     - ``dup_signature``
+     - Two DCIs for the same RNTI and A = 40 on overlapping candidates (level
+       8 and level 16 from CCE 0), whose payloads differ in bits 0 and 24, so
+       the XOR of their 24-bit words, the signature of the compare table in
+       *Houting-SCL search unit*, is the same. The level-8 DCI is written at
+       LLR magnitude 1 over CCEs 0 to 7 of the level-16 DCI at magnitude 8.
+       Level 8 then sees only its own codeword, and at level 16 repetition
+       combining adds CCEs 8 to 15, so every combined LLR has the sign of the
+       level-16 codeword. Candidates 0 (level 8) and 1 (level 16) must both be
+       found with their own payloads after the full compare of 1 against 0.
+       Candidate 2 (level 16 again) must be a duplicate of 1 after an unequal
+       compare with 0, and candidate 3 (level 8 again) a duplicate of 0.
+       The test fails if the vector file does not give such a pair.
    * - ``noise_only``
      - ``noise_only``
      - Noise-only candidates: no found or duplicate record.
@@ -900,6 +941,10 @@ that reach each one.
    * - ``c_axil_b_stall``, ``c_axil_r_stall``
      - a register response waiting for the host
      - random tests, every test
+   * - ``c_axil_b_ahead``, ``c_axil_r_ahead``
+     - ``BREADY`` high at the address or data handshake of a write,
+       ``RREADY`` high at the address handshake of a read
+     - bus tests
    * - ``c_irq``
      - ``o_irq`` high
      - ``irq``, decode tests

@@ -419,6 +419,11 @@ module ht_tb_check
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready);
   c_axil_r_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid && !i_axil_rready);
+  c_axil_b_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (axil_aw_hs || axil_w_hs) && i_axil_bready);
+  c_axil_r_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) axil_ar_hs && i_axil_rready);
   c_irq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
 

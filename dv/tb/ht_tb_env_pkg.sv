@@ -15,8 +15,12 @@ package ht_tb_env_pkg;
 
     function new(virtual ht_tb_if vif);
       this.vif = vif;
-      configure(1, 2);
+      configure(1, 2, 0);
       ready_after_valid = 1'b0;
+      ahead_writes = 0;
+      ahead_reads = 0;
+      late_writes = 0;
+      late_reads = 0;
       write_busy = 1'b0;
       read_busy = 1'b0;
       vif.axil_awvalid = 1'b0;
@@ -35,6 +39,8 @@ package ht_tb_env_pkg;
     int unsigned rng;
     int gap_max;
     bit ready_after_valid;
+    int unsigned ahead_rng;
+    int ahead_pct;
     bit write_busy;
     bit read_busy;
 
@@ -45,17 +51,30 @@ package ht_tb_env_pkg;
     longint last_ar_cycle;
     longint last_r_cycle;
     bit last_aborted;
+    int ahead_writes;
+    int ahead_reads;
+    int late_writes;
+    int late_reads;
 
-    function void configure(int unsigned seed, int gaps);
+    // The ready-ahead draws have their own stream, so the gaps of a seed stay as they were. A
+    // negative share keeps the one set before.
+    function void configure(int unsigned seed, int gaps, int ahead = -1);
       rng = seed ^ 32'h2545_f491;
       gap_max = gaps;
+      ahead_rng = seed ^ 32'h6a09_e667;
+      if (ahead >= 0) ahead_pct = ahead;
     endfunction
 
     function int draw_gap();
       return (gap_max == 0) ? 0 : int'(rand_range(rng, 0, gap_max));
     endfunction
 
-
+    // BREADY or RREADY high from the start of the access, before the response can be valid, and
+    // left high after it until an access without the ready ahead starts
+    function bit draw_ahead();
+      if (ahead_pct <= 0 || ready_after_valid) return 1'b0;
+      return (next_rand(ahead_rng) % 100) < 32'(ahead_pct);
+    endfunction
 
     // called together with the reset, away from the rising edge. Accesses in progress end at
     // the next edge.
@@ -75,12 +94,16 @@ package ht_tb_env_pkg;
       int b_gap;
       bit aw_done;
       bit w_done;
+      bit ahead;
       while (write_busy) @(posedge vif.clk);
       write_busy = 1'b1;
       last_aborted = 1'b0;
       aw_gap = (gaps < 0) ? draw_gap() : gaps;
       w_gap = (gaps < 0) ? draw_gap() : gaps;
       b_gap = (gaps < 0) ? draw_gap() : gaps;
+      ahead = draw_ahead();
+      b_gap = ahead ? 0 : b_gap;
+      vif.axil_bready <= ahead;
       aw_done = 1'b0;
       w_done = 1'b0;
       resp = 2'bxx;
@@ -124,7 +147,9 @@ package ht_tb_env_pkg;
         if (vif.axil_bready && vif.axil_bvalid) begin
           resp = vif.axil_bresp;
           last_b_cycle = vif.cycle;
-          vif.axil_bready <= 1'b0;
+          if (ahead) ahead_writes++;
+          else late_writes++;
+          vif.axil_bready <= ahead;
           break;
         end
       end
@@ -136,10 +161,14 @@ package ht_tb_env_pkg;
               input int gaps = -1, input logic [2:0] prot = 3'b000);
       int ar_gap;
       int r_gap;
+      bit ahead;
       while (read_busy) @(posedge vif.clk);
       read_busy = 1'b1;
       ar_gap = (gaps < 0) ? draw_gap() : gaps;
       r_gap = (gaps < 0) ? draw_gap() : gaps;
+      ahead = draw_ahead();
+      r_gap = ahead ? 0 : r_gap;
+      vif.axil_rready <= ahead;
       resp = 2'bxx;
       data = 'x;
       forever begin
@@ -173,7 +202,9 @@ package ht_tb_env_pkg;
           data = vif.axil_rdata;
           resp = vif.axil_rresp;
           last_r_cycle = vif.cycle;
-          vif.axil_rready <= 1'b0;
+          if (ahead) ahead_reads++;
+          else late_reads++;
+          vif.axil_rready <= ahead;
           break;
         end
       end
