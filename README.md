@@ -161,7 +161,7 @@ Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
 `PNR_SIZE=reduced` where the size says so) for the others. The utilization is
 that of the placed core. Each layout ran with 4 threads beside at most one other
-layout.
+layout, except `ht_crcsel`, which ran alone with 7.
 
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -169,7 +169,7 @@ layout.
 | `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, before the hold margin | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 8,735 | 1,195 / 1,405 µm² | 31% | +421.7 / +821.5 ps | +93.3 / +24.5 ps | 1,546, 181, 88, 0 | passed, before the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
-| `ht_crcsel` | full | 39,914 | 4,678 µm² / none | | | | 16,088, 3,332 and 2,817 after passes 1 to 3 | detailed routing not finished when the run was stopped | `make pnr PNR_TOP=ht_crcsel` |
+| `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small, 50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
 | `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced, 91,191 at full size) | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
 | `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 (60,362 at full size) | | | | | | not run | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
@@ -186,7 +186,9 @@ finished run of `ht_bus`, 2,823 of the 5,699 after the first pass are end-of-lin
 keep-out on M2 and 885 are rechecks on M2), and they fall with each pass until
 none is left. Detailed routing of `ht_bus` took 26 to 29 minutes and peaked at
 11.2 GB, that of `ht_pmsort` 31 minutes at 6.0 GB, and that of `ht_search`
-about 45 minutes at 14.4 GB. The router of `ht_crcsel` converges more slowly (16,088, 3,332 and 2,817 violations after its first three passes). Earlier runs that were stopped with
+about 45 minutes at 14.4 GB. The router of `ht_crcsel` converges more slowly
+(2,817 violations after its third pass, 76 after its fourth) and took 1 hour 43
+minutes at 15.7 GB, beside test builds. Earlier runs that were stopped with
 violations left had shared the machine with other builds, which slowed each pass
 to 30 minutes or more. The router reports the place of a violation only in its
 final `5_route_drc.rpt`, which is empty for every unit that passed. No run
@@ -294,8 +296,11 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_pmsort` and `ht_ccecache` only, the run of `ht_crcsel` was stopped in its fourth routing pass, and the requirements ask for every unit in a release | a unit takes 45 to 90 minutes here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, the units of `ht_sclcore` have not been run, `ht_ratercv` and the parents of the core have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort` and `ht_ccecache` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, the units of `ht_sclcore` have not been run, `ht_ratercv` and the parents of the core have the issues below, and `ht_pmsort` and `ht_ccecache` were laid out before the hold margin of `syn/config.mk` was set |
 | No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
+| The `ht_bus` layout and its `make gates` replay ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | they have not been run again since; the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
+| The wrap of the ring indices at the largest ring (32,768 records) is checked only by `ring_wrap_max`, which is not in `dv/tests/testlist.txt` and is run by hand (70 to 86 s) | the indices reach their wrap only through records, and the register port paces a job at about 7.7 cycles a record, so the test needs over 500,000 cycles |
+| The ready-ahead host (`+HOST_AHEAD`) runs in the register and bus tests only; the decoding and system tests keep the host that raises its ready after the handshake | not extended to them |
 | `ht_pmsort` compares all 120 pairs of the 16 children at every fork, where the requirements name a pruned sorting network | frozen leaves change the metrics between forks without a sort, so the parents are not in order at a fork, and the pruned network that assumed sorted parents let three children claim one slot (`doc/design_review.rst`, row 14); a pruning that holds without sorted parents has not been designed |
 | Clock enables are coarser than the plan: path lanes are enabled by list size, not by live paths, and the four PE groups are enabled for the whole pass, not by node size (`doc/search.rst`) | the enable fraction over the 36-candidate job meets its target with these enables; per-step PE group enables and live-path lane enables have not been built |
 | `ht_sclnode` and the top of the core (`ht_sclcore` with `ht_sclpath`) cannot be laid out here: each holds units that would have to be laid out as blocks, and `make pnr` lays out flat netlists only | `make synth` cannot take a parent with its children as black boxes (the slang front end writes parameter lists on the black-box instances, OpenSTA rejects them, and the black boxes have no LEF or Liberty); from a Yosys mapping, `ht_sclnode` without its ranks is about 21,700 cells and the core's own logic about 13,300 at the reduced size, so both would fit as units once the flow takes blocks |
