@@ -246,8 +246,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 93.7% / 96.1%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 32 of 32 passed in the last run (18 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 66 s of its 600 s limit | `make formal` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 96.0%, every cover point hit | `make coverage` |
+| formal checks | every check passes | 32 of 32 passed in the last run (18 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 49 to 126 s of its 600 s limit in the last three runs | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 39 rows: 30 killed (M27 by an eqy search), 7 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 808,714 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
