@@ -167,13 +167,13 @@ ran with 2.
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `ht_bus` | full | 28,886 | 4,211 / 351 µm² | 32% | +357.7 / +509.6 ps | +78.1 / +22.5 ps | 5,479, 478, 155, 11, 0 | passed | `make pnr` |
-| `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, before the hold margin | `make pnr PNR_TOP=ht_pmsort` |
+| `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 9,083 | 1,220 / 1,405 µm² | 31% | +422.8 / +819.5 ps | +100.1 / +48.5 ps | 1,594, 184, 76, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small, 50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
 | `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced, 91,191 at full size) | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
-| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 (60,362 at full size) | | | | | | not run | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
+| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | | | | | | failed at pin placement: 5,399 pins, 3,972 places on the 387 µm die perimeter (PPL-0024) | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 | | | | | | not run | `make pnr PNR_TOP=ht_sclpay` |
 | `ht_sclrank` (8 in `ht_sclnode`) | full (no PE or NMAX) | 4,310 | 546 µm² / none | 30% | +36.7 / +663.5 ps | +117.1 / +57.4 ps | 1,542, 280, 271, 3, 0 | passed | `make pnr PNR_TOP=ht_sclrank` |
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,238 | 520 µm² / none | 31% | +272.2 / +503.1 ps | +102.6 / +50.7 ps | 1,153, 102, 52, 0 | passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
@@ -203,8 +203,7 @@ whose clock arrives through the tree about 28 ps after the flops that drive
 them. Hold repair after global route had found no violation, and the extracted
 parasitics of the routed nets took that margin away. `syn/config.mk` now
 repairs hold to 50 ps (`HOLD_SLACK_MARGIN`), and the second run passed.
-`ht_pmsort` was laid out before that margin was set. `ht_ccecache` was run
-again with it and passed. At 5 µm the macro halo kept the 84 µm tall RAM of
+`ht_pmsort` and `ht_ccecache` were run again with it and passed. At 5 µm the macro halo kept the 84 µm tall RAM of
 `ht_ccecache` out of its core (MPL-0006), so it is 2 µm.
 
 ## Code construction and py3gpp
@@ -297,7 +296,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_scllane` and `ht_sclpay` of the core have not been run, `ht_bus` has not been run again after the change below, `ht_ratercv` and the parents of the core have the issues below, and `ht_pmsort` was laid out before the hold margin of `syn/config.mk` was set |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_sclpay` has not been run, `ht_scllane` failed its first run at pin placement (below), `ht_bus` has not been run again after the change below, `ht_ratercv` and the parents of the core have the issues below, |
 | No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
 | The `ht_bus` layout and its `make gates` replay ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | they have not been run again since; the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
 | The wrap of the ring indices at the largest ring (32,768 records) is checked only by `ring_wrap_max`, which is not in `dv/tests/testlist.txt` and is run by hand (70 to 86 s) | the indices reach their wrap only through records, and the register port paces a job at about 7.7 cycles a record, so the test needs over 500,000 cycles |
@@ -305,7 +304,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | `ht_pmsort` compares all 120 pairs of the 16 children at every fork, where the requirements name a pruned sorting network | frozen leaves change the metrics between forks without a sort, so the parents are not in order at a fork, and the pruned network that assumed sorted parents let three children claim one slot (`doc/design_review.rst`, row 14); a pruning that holds without sorted parents has not been designed |
 | Clock enables are coarser than the plan: path lanes are enabled by list size, not by live paths, and the four PE groups are enabled for the whole pass, not by node size (`doc/search.rst`) | the enable fraction over the 36-candidate job meets its target with these enables; per-step PE group enables and live-path lane enables have not been built |
 | `ht_sclnode` and the top of the core (`ht_sclcore` with `ht_sclpath`) cannot be laid out here: each holds units that would have to be laid out as blocks, and `make pnr` lays out flat netlists only | `make synth` cannot take a parent with its children as black boxes (the slang front end writes parameter lists on the black-box instances, OpenSTA rejects them, and the black boxes have no LEF or Liberty); from a Yosys mapping, `ht_sclnode` without its ranks is about 21,700 cells and the core's own logic about 13,300 at the reduced size, so both would fit as units once the flow takes blocks |
-| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size) and has 5,399 port bits there on about 2,700 µm² of cells, so its die may be set by its pins | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
+| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its first `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` stopped at pin placement: its 5,399 port bits need a die perimeter of about 518 µm, and the die that `CORE_UTILIZATION = 30` gives it has 387 µm (3,972 pin places) | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows; `syn/config.mk` sizes every die from utilization only, and a die sized for the port count has not been added |
 | The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays; the same path missed by 86.1 ps before the split; at full size it has not been synthesized since the split |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
