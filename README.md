@@ -296,7 +296,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_sclpay` has not been run, `ht_scllane` failed its first run at pin placement (below), `ht_bus` has not been run again after the change below, `ht_ratercv` and the parents of the core have the issues below, |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_sclpay` has not been run, `ht_scllane` failed its first run at pin placement (below), `ht_bus` has not been run again after the change below, and `ht_ratercv` and the parents of the core have the issues below |
 | No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
 | The `ht_bus` layout and its `make gates` replay ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | they have not been run again since; the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
 | The wrap of the ring indices at the largest ring (32,768 records) is checked only by `ring_wrap_max`, which is not in `dv/tests/testlist.txt` and is run by hand (70 to 86 s) | the indices reach their wrap only through records, and the register port paces a job at about 7.7 cycles a record, so the test needs over 500,000 cycles |
