@@ -35,7 +35,34 @@ grows 1, 2, 4, 8 over the first forks, because only live lanes offer children.
 The order of the parents is never assumed. Frozen leaves and rate-0 nodes change
 the metrics between forks without a sort, so the lanes are not sorted when a
 fork arrives (lanes with metrics 10 and 12 become 30 and 12 after a frozen leaf
-with penalty 20 on lane 0). All 120 pairs of the 16 children are compared.
+with penalty 20 on lane 0). Every pair of children of different parents is
+therefore compared, which is 112 of the 120 pairs.
+
+The two children of one lane share its metric, so their order is known without
+a compare. With each fork the core sends ``i_upd_hard[p]``, which must be set
+exactly when ``pen1[p] < pen0[p]`` on every live lane. It is the hard decision
+of the leaf or node, as listed below. Child ``2p`` then precedes child ``2p+1``
+when ``i_upd_hard[p]`` is low, or when the metric of child ``2p+1`` is 65535,
+because both sums have then saturated and the tie goes to the lower index. The
+result is the same as that of a compare of the two child metrics in every case.
+
+.. list-table:: Hard decision sent with a fork
+   :header-rows: 1
+
+   * - Fork
+     - ``i_upd_hard[p]``
+   * - information leaf
+     - the leaf LLR is negative and its magnitude is not zero
+   * - repetition node
+     - the sum of the positive LLR magnitudes is smaller than that of the
+       negative ones, from a compare of the two sums in the core
+   * - fork of a rate-1 or SPC node
+     - low, because the keeping child has penalty zero
+   * - lane outside the list or dead
+     - low, because both penalties are zero
+
+No other pair is pruned. The children of two different lanes are ordered by
+their parent metrics, which are not known to be in order at a fork.
 
 .. list-table:: Fork pipeline
    :header-rows: 1
@@ -45,10 +72,12 @@ with penalty 20 on lane 0). All 120 pairs of the 16 children are compared.
      - Work
    * - t
      - metric update
-     - 16 saturating sums and the live flag of each child are registered
+     - 16 saturating sums, the live flag of each child and ``i_upd_hard`` are
+       registered
    * - t + 1
      - compare
-     - 120 parallel 16-bit compares, one flag per pair ``i < j`` is registered
+     - 112 parallel 16-bit compares and 8 sibling flags from the hard
+       decisions, one flag per pair ``i < j`` is registered
    * - t + 2
      - count and place
      - rank of every child from a 15-input adder tree, one-hot placement on the
@@ -159,6 +188,8 @@ interleaver of TS 38.212 clause 5.3.1.1 places every CRC bit after the payload
 bits it checks. A payload bit later in the batch therefore never changes the
 syndrome bit of an earlier CRC bit. An assertion checks this property on every
 batch. No fork, no second batch and no ``i_end`` may arrive before the answer.
+The registers of cycles t and t + 1 (389 and 981 flops) sit behind one clock gate
+each and are clocked only in the cycle that loads them.
 
 Final selection
 ---------------
@@ -270,10 +301,13 @@ Only one fork is in flight. With three cycles in the sorter and one in
 ``ht_crcsel``, a fork costs five cycles. ``o_beta`` and ``o_info`` hold from
 ``o_done`` until the next node reaches cycle t + 3. Outputs of lanes that hold
 no path are meaningless but never unknown, because ignored inputs are replaced
-at the load. The datapath flops sit behind ``ht_clkgate`` and are clocked only
-from ``i_load`` until the last answer. The magnitudes, compares and ranks of
-each lane (cycles t to t + 2) are held in an ``ht_sclrank`` of their own, which
-runs on the gated clock of the unit.
+at the load. The datapath flops sit behind four clock gates, each clocked only
+in the cycles that load its registers: the hard decisions and the magnitudes
+and compares of every lane in cycles t and t + 1, the lane state at t + 2 and
+at every answer, the penalties when a fork or the SPC parity update is issued,
+and the information bits at the last answer. The magnitudes, compares and
+ranks of each lane (cycles t to t + 2) are held in an ``ht_sclrank`` of their
+own, which runs on the first of these clocks.
 
 
 Verification
@@ -282,7 +316,10 @@ Verification
 The unit testbench ``tb_pmsort`` drives the sorter and the CRC unit. It
 compares every fork selection with ``ref_select`` of the reference model, at
 L = 8 and L = 2, with random, tied, equal and saturating penalties, equal
-metrics on all live lanes, random live masks and updates back to back. It runs
+metrics on all live lanes, random live masks and updates back to back. It sets
+``i_upd_hard`` from the penalties, and it fails when no live lane has a child 1
+that pays less, none has equal penalties, or none has both children saturated
+with a child 1 that pays less. It runs
 the frozen-leaf case above in both list sizes and both LLR signs, and expects
 the survivors 12 and 17. In whole passes the live lanes, abort, depth and final
 selection are checked against a model that divides the decided payload by the
@@ -320,6 +357,9 @@ reset in the middle of a node.
 
 Assertions in both units check that no two lanes hold the same child, that a
 child metric is never below that of its parent, and the survivor count. In
+``ht_pmsort`` they also check that ``i_upd_hard`` agrees with the penalties on
+every live lane of a fork, so every top-level test checks the hard decisions
+of the core. In
 ``ht_crcsel`` they also check that ``o_live`` equals the selected lanes after a
 fork, that a child never holds an RNTI its parent had lost (so an empty mask
 stays empty), that the RNTIs of the whole list only shrink within a pass, that

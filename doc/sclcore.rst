@@ -96,10 +96,12 @@ does not depend on ``PE`` or ``NMAX``. None of this adds a register stage, so
 the cycle tables below are those of the core as a whole.
 
 For layout unit by unit, ``ht_scllane``, ``ht_sclpay``, ``ht_sclrank``,
-``ht_sclnode`` with its ranks as blocks, ``ht_sclseq`` and ``ht_sclline`` are
-units of their own, and ``ht_sclcore`` with ``ht_sclpath`` holds them. Each of
-them must stay under 40,000 cells at the reduced package sizes, and no lane or
-rank has a combinational path from an input to an output.
+``ht_sclseq`` and ``ht_sclline`` are units of their own, which are placed as
+hard blocks in their parents. ``ht_sclnode`` is laid out with its eight ranks
+as blocks. ``ht_sclcore`` holds ``ht_sclpath`` and the logic of ``ht_sclnode``
+around the blocks of all the others, because a block holds no blocks of its
+own. Each unit must stay under 40,000 cells at the reduced package sizes, and
+no lane or rank has a combinational path from an input to an output.
 
 Tree steps
 ----------
@@ -163,8 +165,10 @@ Leaves and forks
 
 At a frozen leaf the core issues a non-fork update with ``o_upd_pen0`` set to
 ``|llr|`` for every live lane whose leaf LLR is negative, and continues without
-waiting. At an information leaf it issues a fork with both penalties and the
-role of the leaf, then holds the next step until ``ht_crcsel`` answers. The
+waiting. At an information leaf it issues a fork with both penalties, the
+role of the leaf and the hard decision of every live lane on ``o_upd_hard``
+(set when the leaf LLR is negative with a magnitude above zero), then holds the
+next step until ``ht_crcsel`` answers. The
 answer copies each lane's state from ``i_upd_parent`` and records
 ``i_upd_bit`` in the same cycle as the held step is issued.
 
@@ -218,8 +222,9 @@ earlier, with the next row still being fetched.
        update
      - with the update
    * - repetition
-     - both sums, one fork with ``o_upd_info`` set and the role of the node's
-       information leaf, code bits all equal to ``i_upd_bit``
+     - both sums, one fork with ``o_upd_info`` set, the role of the node's
+       information leaf and the hard decision (the sum of the positive LLRs is
+       the smaller), code bits all equal to ``i_upd_bit``
      - with the answer
    * - rate-1, SPC
      - LLRs to ``ht_sclnode``, its updates passed on with ``o_upd_info`` low,
@@ -232,7 +237,11 @@ own entries, and the second adds the eight group sums of each sign. In lane 0
 the second cycle also adds all sixteen group sums, the magnitude of every entry,
 for the metric line. The core then adds the chunk into the penalty register,
 which is also the update register, and the magnitude of lane 0 into its own
-register.
+register. The hard decision of a repetition node compares the two sums of its
+chunk, because a repetition node of up to 64 LLRs is read in one chunk when
+``PE`` is at least 32. At a smaller ``PE`` it compares the two running sums
+after the add, so that register has an add and a compare in series there.
+Updates of ``ht_sclnode`` carry a hard decision of zero.
 
 A rate-1 or SPC node is loaded only when no metric-line check is in flight.
 Because a check can still stop the pass, the load waits for it, so that
@@ -475,13 +484,69 @@ of an earlier one.
 Clock gating
 ------------
 
-Every row of a lane's LLR memory, every partial-sum stage, the payload register,
-each group of 16 operand registers and the two stages of the
-node sums sit behind their own ``ht_clkgate``, whose ``FLOPS`` parameter gives the number of
-flops behind it. The enable of each gate is the lane enable ``i_lane_gate_en``
-combined with the write of that group, and operand groups also need their
-``i_pe_gate_en`` bit. A lane that is not live does not compute, because no
-other lane will read its copy before a fork refills it.
+The datapath flops of the core sit behind ``ht_clkgate`` cells, each with
+its ``FLOPS`` parameter giving the number of flops behind it. Every gate of a
+lane also needs the lane enable ``i_lane_gate_en`` of ``ht_search``, and every
+operand gate needs its bit of ``i_pe_gate_en``. Both are high for the whole
+pass, so the terms below decide which cycles are clocked.
+
+.. list-table:: Gates of one lane (``ht_scllane``, ``ht_sclsum``) and of ``ht_sclpay``
+   :header-rows: 1
+
+   * - Gate
+     - Flops
+     - Clocked when
+   * - ``g_stage[s].g_row[r].u_gate``
+     - one row of stage ``s``, 16 to 512
+     - a step writes the row and the lane holds a path
+   * - ``g_opd[g].u_gate``
+     - 16 operand pairs, 256
+     - a step enters the read stage, the lane holds a path and the step
+       covers PE group ``g``
+   * - ``g_sums[s].u_gate``
+     - partial sums of stage ``s``, ``2^s``
+     - a decision touches stage ``s`` and the lane holds a path after it,
+       where a frozen leaf or rate-0 node writes only the stage it clears
+   * - ``u_sum.u_part_gate``, ``u_sum.u_sum_gate``
+     - group sums (176) and node sums (28, 42 in lane 0)
+     - the node read of a lane that holds a path, and the cycle after it
+   * - ``u_pay.g_lane[l].u_gate``
+     - payload, 96
+     - a fork or node decision writes the lane and the lane holds a path
+       after it
+
+A step at stage ``k`` covers ``2^(k-1)`` PEs, so PE group ``g`` is clocked
+only when ``2^(k-1)`` is above ``16 g``, and a node read covers its node size in
+the same way. A lane that holds no path is not clocked at all. At a fork the
+copy of the partial sums and the payload goes only to the lanes of the new list
+(``i_live`` of the answer), so a lane that becomes live at the fork is clocked
+in that cycle and no earlier. Lanes that hold no path keep stale copies, which
+no lane reads before a fork refills them.
+
+.. list-table:: Gates of ``ht_sclnode``
+   :header-rows: 1
+
+   * - Gate
+     - Flops
+     - Clocked when
+   * - ``u_rank_gate``
+     - hard decisions and the magnitudes and pair compares of the eight
+       ``ht_sclrank``, 1,984
+     - a rate-1 or SPC node is loaded, and the cycle after
+   * - ``u_lane_gate``
+     - code bits, ranked positions and magnitudes and parity flags of every
+       lane, 840
+     - the node starts its forks, and every answer
+   * - ``u_pen_gate``
+     - penalties, 128 in the synthesized netlist
+     - the parity update of an SPC node, and every fork issued
+   * - ``u_info_gate``
+     - information bits, 128
+     - the last answer
+
+The channel read request ``o_ch_rd_en`` is raised only in the cycle in which a
+step at the root stage is issued, so a step held for an answer does not clock
+the read register of ``ht_ratercv``.
 
 Cycle counts
 ------------

@@ -12,6 +12,7 @@ module ht_pmsort
     input logic                        i_upd_fork,
     input logic [  LIST-1:0][PM_W-1:0] i_upd_pen0,
     input logic [  LIST-1:0][PM_W-1:0] i_upd_pen1,
+    input logic [  LIST-1:0]           i_upd_hard,
     input logic [ROLE_W-1:0]           i_upd_role,
     input logic                        i_upd_info,
     input logic [  LIST-1:0]           i_live,
@@ -67,6 +68,7 @@ module ht_pmsort
   logic fork_compared_r;
   logic [CHILDREN-1:0][PM_W-1:0] child_pm_r;
   logic [CHILDREN-1:0] child_ok_r;
+  logic [LIST-1:0] hard_r;
   logic [ROLE_W-1:0] role_r;
   logic info_r;
 
@@ -124,18 +126,25 @@ module ht_pmsort
     if (upd_fork) begin
       child_pm_r <= child_sum;
       child_ok_r <= child_ok;
+      hard_r <= i_upd_hard;
       role_r <= i_upd_role;
       info_r <= i_upd_info;
     end
   end
 
-  // stage 2, every pair of children
+  // stage 2, every pair of children but siblings
   // upper triangle only, child i precedes child j (i < j) when it is live and j is dead or its
   // metric is not larger, so dead children sort behind the live ones
   for (genvar i = 0; i < CHILDREN; i++) begin : g_row
     for (genvar j = i + 1; j < CHILDREN; j++) begin : g_col
       localparam int PAIR = pair_index(i, j);
-      assign first[PAIR] = child_ok_r[i] && (!child_ok_r[j] || child_pm_r[i] <= child_pm_r[j]);
+      if (i % 2 == 0 && j == i + 1) begin : g_sibling
+        // Siblings share the parent metric, so the child with the smaller penalty precedes,
+        // unless both sums saturate and the tie goes to the lower index.
+        assign first[PAIR] = child_ok_r[i] && (!hard_r[i/2] || child_pm_r[j] == PM_SAT);
+      end else begin : g_pair
+        assign first[PAIR] = child_ok_r[i] && (!child_ok_r[j] || child_pm_r[i] <= child_pm_r[j]);
+      end
     end
   end
 
@@ -234,6 +243,7 @@ module ht_pmsort
 `ifndef SYNTHESIS
   logic sel_distinct;
   logic metrics_grow;
+  logic hard_known;
   int   offered_r;
   int   survivors;
 
@@ -251,6 +261,11 @@ module ht_pmsort
     for (int r = 0; r < LIST; r++) begin
       if (placed[r] && placed_pm[r] < pm_r[placed_parent[r]]) metrics_grow = 1'b0;
     end
+
+    hard_known = 1'b1;
+    for (int l = 0; l < LIST; l++) begin
+      if (live[l] && i_upd_hard[l] != (i_upd_pen1[l] < i_upd_pen0[l])) hard_known = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -263,6 +278,9 @@ module ht_pmsort
   a_fork_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fork_summed_r || fork_compared_r) && !i_start |-> !i_upd_valid);
+
+  a_hard_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_fork |-> hard_known);
 
   a_sel_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -36,6 +36,7 @@ module ht_sclcore
     output logic                        o_upd_fork,
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen0,
     output logic [  LIST-1:0][PM_W-1:0] o_upd_pen1,
+    output logic [  LIST-1:0]           o_upd_hard,
     output logic [ROLE_W-1:0]           o_upd_role,
     output logic                        o_upd_info,
     input  logic [  LIST-1:0][PM_W-1:0] i_pm,
@@ -167,6 +168,8 @@ module ht_sclcore
   logic upd_check_r;
   logic [LIST-1:0][PM_W-1:0] pen0_r;
   logic [LIST-1:0][PM_W-1:0] pen1_r;
+  logic [LIST-1:0] hard_r;
+  logic [LIST-1:0] rep_hard;
   logic [ROLE_W-1:0] upd_role_r;
   logic fork_wait_r;
   logic fork_last_r;
@@ -316,7 +319,7 @@ module ht_sclcore
       .i_a           (cfg_r.code.a),
       .i_active      (active_r),
       .i_lane_on     (lane_on),
-      .i_step_valid  (step_valid),
+      .i_live        (i_live),
       .i_step_go     (step_go),
       .i_step        (step),
       .i_node_busy   (node_busy_r),
@@ -418,6 +421,22 @@ module ht_sclcore
       .o_least_mag  (node_least_mag)
   );
 
+  // hard decision of a repetition node, child 1 pays less
+  localparam bit REP_ONE_CHUNK = step_chunks(REP_MAX_LOG) == 1;
+
+  if (REP_ONE_CHUNK) begin : g_rep_one
+    always_comb begin
+      for (int l = 0; l < LIST; l++) rep_hard[l] = sum_pos[l] < sum_neg[l];
+    end
+  end else begin : g_rep_chunks
+    always_comb begin
+      for (int l = 0; l < LIST; l++) begin
+        rep_hard[l] = (sum_first ? '0 : pen1_r[l]) + PM_W'(sum_pos[l])
+            < (sum_first ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
+      end
+    end
+  end
+
   // updates to the sorter: a leaf, an update of ht_sclnode, or a node once its last chunk is summed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -427,6 +446,7 @@ module ht_sclcore
       upd_check_r <= 1'b0;
       pen0_r <= '0;
       pen1_r <= '0;
+      hard_r <= '0;
       upd_role_r <= '0;
       fork_wait_r <= 1'b0;
       fork_last_r <= 1'b0;
@@ -444,6 +464,7 @@ module ht_sclcore
           pen0_r[l] <= (lane_on[l] && leaf_llr[l][LLR_W-1]) ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
           pen1_r[l] <= (lane_on[l] && !leaf_frozen && !leaf_llr[l][LLR_W-1])
               ? PM_W'(leaf_llr[l][LLR_W-2:0]) : '0;
+          hard_r[l] <= lane_on[l] && leaf_llr[l][LLR_W-1] && leaf_llr[l][LLR_W-2:0] != '0;
         end
         fork_last_r <= leaf_last;
       end else if (node_upd_valid) begin
@@ -452,6 +473,7 @@ module ht_sclcore
         upd_check_r <= 1'b0;
         pen0_r <= node_pen0;
         pen1_r <= node_pen1;
+        hard_r <= '0;
       end else if (sum_valid) begin
         upd_fork_r  <= node_class == NODE_REP;
         upd_info_r  <= node_class == NODE_REP;
@@ -461,6 +483,7 @@ module ht_sclcore
           pen0_r[l] <= !lane_on[l] ? '0 : (sum_first ? '0 : pen0_r[l]) + PM_W'(sum_neg[l]);
           pen1_r[l] <= (!lane_on[l] || node_class != NODE_REP) ? '0
               : (sum_first ? '0 : pen1_r[l]) + PM_W'(sum_pos[l]);
+          hard_r[l] <= lane_on[l] && node_class == NODE_REP && rep_hard[l];
         end
       end
 
@@ -600,6 +623,7 @@ module ht_sclcore
   assign o_upd_info = upd_info_r;
   assign o_upd_pen0 = pen0_r;
   assign o_upd_pen1 = pen1_r;
+  assign o_upd_hard = hard_r;
 
   assign o_crc_start = start_r;
   assign o_crc_a = cfg_r.code.a;
@@ -641,6 +665,13 @@ module ht_sclcore
       node_busy_r && step_go |-> step.node || resume);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       node_read |-> node_busy_r && (step_wait || !step_valid));
+
+  // a repetition node is summed in one chunk where its hard decision skips the running sums
+  if (REP_ONE_CHUNK) begin : g_rep_one_check
+    a_rep_one_chunk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sum_valid && node_class == NODE_REP |-> sum_first && sum_end);
+  end
 
   // every check is settled before a fork answer, so a crc abort never hides an earlier crossing
   a_line_single :

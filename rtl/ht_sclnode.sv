@@ -70,8 +70,10 @@ module ht_sclnode
     return flip ? PM_W'(own - least) : PM_W'(own + least);
   endfunction
 
-  logic node_clk;
-  logic node_en;
+  logic rank_clk;
+  logic lane_clk;
+  logic pen_clk;
+  logic info_clk;
 
   logic load_r;
   logic cmp_r;
@@ -124,18 +126,38 @@ module ht_sclnode
   assign issue_fork = (init && !spc_r) || (pending_r && !i_load) || (answer && !last_answer);
   assign fork_idx_nxt = init ? (spc_r ? FORK_W'(1) : '0) : answer ? fork_idx_r + 1'b1 : fork_idx_r;
 
-  // datapath clock, running only while a node moves
-  assign node_en = i_load || load_r || cmp_r || pending_r || i_fork_valid;
+  // datapath clocks, each running only in the cycles that load its registers
+  ht_clkgate #(
+      .FLOPS($bits(hard_r) + LIST * RANK_FLOPS)
+  ) u_rank_gate (
+      .i_clk (i_clk),
+      .i_en  (i_load || load_r),
+      .o_gclk(rank_clk)
+  );
+
+  ht_clkgate #(
+      .FLOPS($bits({beta_r, pos_r, qmag_r, flip_r}))
+  ) u_lane_gate (
+      .i_clk (i_clk),
+      .i_en  (init || answer),
+      .o_gclk(lane_clk)
+  );
 
   // the penalties fill 7 and 9 of their 16 bits, so synthesis keeps 16 fewer flops a lane
   ht_clkgate #(
-      .FLOPS($bits(
-          {hard_r, beta_r, pos_r, qmag_r, flip_r, pen0_r, pen1_r, info_r}
-      ) + LIST * RANK_FLOPS - LIST * (2 * PM_W - 16))
-  ) u_node_gate (
+      .FLOPS($bits({pen0_r, pen1_r}) - LIST * (2 * PM_W - 16))
+  ) u_pen_gate (
       .i_clk (i_clk),
-      .i_en  (node_en),
-      .o_gclk(node_clk)
+      .i_en  ((init && spc_r) || issue_fork),
+      .o_gclk(pen_clk)
+  );
+
+  ht_clkgate #(
+      .FLOPS($bits(info_r))
+  ) u_info_gate (
+      .i_clk (i_clk),
+      .i_en  (last_answer),
+      .o_gclk(info_clk)
   );
 
   // index of the last fork, F - 1 for rate-1 and F for spc
@@ -183,7 +205,7 @@ module ht_sclnode
   end
 
   // stage 1, hard decisions
-  always_ff @(posedge node_clk) begin
+  always_ff @(posedge rank_clk) begin
     if (i_load) begin
       for (int l = 0; l < LIST; l++) begin
         for (int i = 0; i < NODE_BITS_MAX; i++) begin
@@ -198,7 +220,7 @@ module ht_sclnode
   // magnitudes, pair compares in stage 2, ranks in stage 3
   for (genvar l = 0; l < LIST; l++) begin : g_rank
     ht_sclrank u_rank (
-        .i_clk    (node_clk),
+        .i_clk    (rank_clk),
         .i_load   (i_load),
         .i_compare(load_r),
         .i_lane_on(i_lane_on[l]),
@@ -249,7 +271,7 @@ module ht_sclnode
     end
   end
 
-  always_ff @(posedge node_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (init || answer) begin
       beta_r <= beta_nxt;
       pos_r  <= pos_nxt;
@@ -259,7 +281,7 @@ module ht_sclnode
   end
 
   // penalties: the parity update of an spc node, then the inverting child of each fork
-  always_ff @(posedge node_clk) begin
+  always_ff @(posedge pen_clk) begin
     if (init && spc_r) begin
       for (int l = 0; l < LIST; l++) begin
         pen0_r[l] <= odd[l] ? PM_W'(rank_mag[l][0]) : '0;
@@ -274,7 +296,7 @@ module ht_sclnode
   end
 
   // information bits, leaf 0 of an spc node is its parity and carries none
-  always_ff @(posedge node_clk) begin
+  always_ff @(posedge info_clk) begin
     if (last_answer) begin
       for (int l = 0; l < LIST; l++) begin
         bits_t u;

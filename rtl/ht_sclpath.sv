@@ -13,9 +13,9 @@ module ht_sclpath
     input logic [    A_W-1:0] i_a,
     input logic [   LIST-1:0] i_active,
     input logic [   LIST-1:0] i_lane_on,
+    input logic [   LIST-1:0] i_live,
 
     // step in the issue stage
-    input logic  i_step_valid,
     input logic  i_step_go,
     input step_t i_step,
 
@@ -219,8 +219,9 @@ module ht_sclpath
     end
   end
 
-  // channel bank, two rows a cycle
-  assign o_ch_rd_en = i_run && i_step_valid && step_chan;
+  // channel bank, two rows a cycle, read only for a step that goes, so a held step does not clock
+  // the read register
+  assign o_ch_rd_en = i_step_go && step_chan;
   assign o_ch_rd_bank = i_bank;
   assign o_ch_rd_row[0] = BANK_ROW_W'(i_step.chunk);
   assign o_ch_rd_row[1] = (i_n_log > N_LOG_W'(PE_LOG))
@@ -323,7 +324,8 @@ module ht_sclpath
 
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      pay_we[l] = (i_copy && i_active[l]) || (i_node_done && i_lane_on[l]);
+      // a fork copies only into the lanes that hold a path of the new list
+      pay_we[l] = (i_copy && i_live[l]) || (i_node_done && i_lane_on[l]);
 
       // code bits of a node below 16 repeat across the pattern
       beta[l]   = '0;
@@ -335,7 +337,7 @@ module ht_sclpath
       end
 
       for (int s = 0; s < NMAX_LOG; s++) begin
-        sums_we[l][s] = sums_touch[s] && ((i_copy && i_active[l])
+        sums_we[l][s] = sums_touch[s] && ((i_copy && i_live[l])
             || (zero_dec && i_lane_on[l] && sums_clear[s]) || (i_node_done && i_lane_on[l]));
       end
     end
@@ -447,6 +449,9 @@ module ht_sclpath
       {frozen_dec, i_zero, i_bit_valid, i_node_done}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bit_valid |-> i_copy);
+
+  // the new list of a fork lies inside the lanes of the pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy |-> (i_live & ~i_active) == '0);
 `endif
 
 endmodule

@@ -32,6 +32,7 @@ module tb_pmsort;
   logic upd_fork;
   logic [LIST-1:0][PM_W-1:0] upd_pen0;
   logic [LIST-1:0][PM_W-1:0] upd_pen1;
+  logic [LIST-1:0] upd_hard;
   logic [ROLE_W-1:0] upd_role;
   logic upd_info;
   logic [LIST-1:0] tb_live;
@@ -72,6 +73,9 @@ module tb_pmsort;
   int failures = 0;
   string first_failure = "";
   int forks_checked = 0;
+  int hard_lanes = 0;
+  int hard_saturated = 0;
+  int penalties_equal = 0;
   int passes_found = 0;
   int passes_aborted = 0;
   int passes_empty = 0;
@@ -113,6 +117,7 @@ module tb_pmsort;
       .i_upd_fork  (upd_fork),
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
+      .i_upd_hard  (upd_hard),
       .i_upd_role  (upd_role),
       .i_upd_info  (upd_info),
       .i_live      (sort_live),
@@ -254,6 +259,7 @@ module tb_pmsort;
     for (int l = 0; l < LIST; l++) begin
       upd_pen0[l] = pen0[l];
       upd_pen1[l] = pen1[l];
+      upd_hard[l] = pen1[l] < pen0[l];
     end
     upd_role = ROLE_W'(role);
     upd_info = !node_fork;
@@ -314,6 +320,12 @@ module tb_pmsort;
     for (int l = 0; l < LIST; l++) ref_live[l] = m_live[l] && l < lanes_of(list8);
     old_pm = m_pm;
     ref_select(list8, m_pm, ref_live, pen0, pen1, parent, u, new_pm, new_live);
+    for (int l = 0; l < LIST; l++) begin
+      if (!ref_live[l]) continue;
+      if (pen1[l] < pen0[l]) hard_lanes++;
+      if (pen1[l] < pen0[l] && sat_sum(m_pm[l], pen1[l]) == PM_SAT) hard_saturated++;
+      if (pen1[l] == pen0[l]) penalties_equal++;
+    end
 
     drive_update(1'b1, pen0, pen1, role);
     @(negedge clk);
@@ -834,6 +846,7 @@ module tb_pmsort;
     tb_live = '0;
     upd_pen0 = '0;
     upd_pen1 = '0;
+    upd_hard = '0;
     upd_role = '0;
     crc_a = A_W'(A_MIN);
     rnti_count = 3'd1;
@@ -877,6 +890,9 @@ module tb_pmsort;
         batches_rnti == 0) begin
       check(1'b0, "no node fork, no batch, no abort inside a batch or no crc bit in a batch");
     end
+    if (hard_lanes == 0 || hard_saturated == 0 || penalties_equal == 0) begin
+      check(1'b0, "no sibling order from the hard decision, saturated or tied");
+    end
     if (margin_inside == 0 || margin_outside == 0 || margin_equal == 0 || passes_rejected == 0) begin
       check(1'b0,
             "the detection margin was not met exactly, passed by one or met with equal metrics");
@@ -892,6 +908,9 @@ module tb_pmsort;
         "%0d passes rejected by the margin, %0d found at the margin, %0d rejected one above it",
         passes_rejected, margin_inside, margin_outside);
     $display("%0d found with equal metrics", margin_equal);
+    $display("%0d lanes where child 1 pays less, %0d of them with both children saturated",
+             hard_lanes, hard_saturated);
+    $display("%0d lanes with equal penalties", penalties_equal);
     if (failures == 0) $display("TEST pmsort PASS");
     else $display("TEST pmsort FAIL: %s (%0d mismatches)", first_failure, failures);
     $finish;
