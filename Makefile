@@ -37,7 +37,7 @@ SMALL_TABLES := $(BUILD)/vectors/tables_small.txt
 SMALL_BUILDS := $(foreach u,$(SMALL_UNITS),$(BUILD)/unit_$(u)_small/Vtb)
 
 .PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr pnr-table \
-	gates gates-top gates-top-tools power bler crosscheck clean
+	gates gates-top gates-top-tools power gate-use bler crosscheck clean
 
 all: lint elab test
 
@@ -128,8 +128,8 @@ $(BUILD)/tests.txt: dv/tests/testlist.txt Makefile
 	   for u in $(SMALL_UNITS); do \
 	     echo "unit.$${u}_small $(BUILD)/unit_$${u}_small/Vtb +TABLES=$(SMALL_TABLES) +verilator+rand+reset+2 +verilator+seed+1"; \
 	   done; \
-	   for b in $(BUILDS); do \
-	     grep -v '^\s*#' dv/tests/testlist.txt | grep -v '^\s*$$' | while read name args; do \
+	   grep -v '^\s*#' dv/tests/testlist.txt | grep -v '^\s*$$' | while read name args; do \
+	     for b in $(BUILDS); do \
 	       echo "$$b.$$name $(BUILD)/sim_$$b/Vht_tb +TEST=$$name $$args +verilator+rand+reset+2 +verilator+seed+7"; \
 	     done; \
 	   done; } > $@
@@ -215,8 +215,8 @@ $(GATES_TAP): $(GATES_DIR)/tap/Vht_tb vectors
 
 # from X, control outputs must be known after reset and equal the rtl's; from a random state
 # of every flip-flop, every output must equal the rtl's
-GATES_SIM = iverilog -g2012 -s ht_gates_tb dv/gates/ht_gates_tb.sv dv/gates/fakeram7_256x32.v \
-	$(GATES_NETLIST) $(ASAP7_MODELS)
+GATES_SIM = iverilog -g2012 -I dv/gates -s ht_gates_tb dv/gates/ht_gates_tb.sv \
+	dv/gates/fakeram7_256x32.v $(GATES_NETLIST) $(ASAP7_MODELS)
 
 gates: $(GATES_TAP)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -276,7 +276,7 @@ $(GATES_TOP_DIR)/sim/Vht_tb: $(GATES_TOP_DIR)/ht_top_flat.v $(GATES_TOP_MODELS) 
 	$(MAKE) -C $(@D) -f Vht_tb.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	  >> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "gates-top FAIL: C++ build"; exit 1; }
 
-GATES_TOP_RESET = iverilog -g2012 -s ht_top_reset_tb -o $(GATES_TOP_DIR)/reset_x \
+GATES_TOP_RESET = iverilog -g2012 -I dv/gates -s ht_top_reset_tb -o $(GATES_TOP_DIR)/reset_x \
 	dv/gates/ht_top_reset_tb.sv dv/gates/fakeram7_256x32.v dv/gates/fakeram_256x128.v \
 	$(GATES_TOP_NETLIST) $(ASAP7_MODELS)
 
@@ -333,6 +333,36 @@ $(POWER_SAIF): $(POWER_DIR)/saif/Vht_tb $(VECTORS)
 power: $(POWER_SAIF)
 	$(MAKE) -C syn power POWER_SAIF=$(abspath $(POWER_SAIF)) \
 	  POWER_LOG=$(abspath $(POWER_DIR)/$(POWER_TEST).log)
+
+# use of every clock gate over one top-level test: the edges that each gate lets through and those
+# in which one of its flops takes a new value, from a VCD of the rtl over the first job and the
+# flops that make elab finds behind each gate
+GATE_USE_TEST ?= target36
+GATE_USE_DIR := $(BUILD)/gate_use
+GATE_USE_VCD := $(GATE_USE_DIR)/$(GATE_USE_TEST).vcd
+
+$(GATE_USE_DIR)/vcd/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/power/ht_saif_window.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --trace --trace-max-array 65536 --trace-max-width 65536 \
+	  $(PARAMS_default) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) dv/power/ht_saif_window.sv \
+	  --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+# the window of make power opens the trace that the build has, here a VCD
+$(GATE_USE_VCD): $(GATE_USE_DIR)/vcd/Vht_tb $(VECTORS)
+	@args=$$(awk '$$1 == "$(GATE_USE_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
+	test -n "$$(awk '$$1 == "$(GATE_USE_TEST)"' dv/tests/testlist.txt)" \
+	  || { echo "$(GATE_USE_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
+	$(GATE_USE_DIR)/vcd/Vht_tb +TEST=$(GATE_USE_TEST) $$args +SAIF=$@.tmp +verilator+rand+reset+2 \
+	  +verilator+seed+7 > $(GATE_USE_DIR)/$(GATE_USE_TEST).log 2>&1; \
+	grep -q "^SAIF close .*, 0 errors$$" $(GATE_USE_DIR)/$(GATE_USE_TEST).log \
+	  || { tail -20 $(GATE_USE_DIR)/$(GATE_USE_TEST).log; exit 1; }
+	mv $@.tmp $@
+
+gate-use: $(GATE_USE_VCD) elab
+	$(PYTHON) dv/power/gate_use.py --json $(BUILD)/elab/default.json --vcd $(GATE_USE_VCD) \
+	  > $(GATE_USE_DIR)/$(GATE_USE_TEST).txt || { cat $(GATE_USE_DIR)/$(GATE_USE_TEST).txt; exit 1; }
+	@sed -n '/^group/,$$p' $(GATE_USE_DIR)/$(GATE_USE_TEST).txt
 
 SIONNA_VENV := $(BUILD)/vectors/venv
 

@@ -84,12 +84,16 @@ and a group is written as the runs of those sizes only. 128 is the smallest
 Clocking and reads
 ~~~~~~~~~~~~~~~~~~
 
-Each channel bank is 512 entries of 8 bits in flops behind its own clock gate,
-enabled by ``i_bank_gate_en``. The read register of ``o_rd_data`` (1,024
-flops) is clocked only in cycles with ``i_rd_en`` and during reset, and the
-pipeline from intake to write (748 flops in the synthesized netlist) only
-while a candidate is between its start and done handshakes. Entries from ``N``
-on hold the fill value.
+Each channel bank is 512 entries of 8 bits in flops, split into 32 slices of
+16 entries, each behind its own clock gate. A slice is clocked only in the
+cycles that write it, which are the cycle that fills the bank and the cycles in
+which the write stage hits one of its entries, and only while
+``i_bank_gate_en`` of its bank is high. A cycle writes at most 16 entries, in
+one slice at ``N`` = 512 and in up to four at ``N`` = 128. The read register of
+``o_rd_data`` (1,024 flops) is clocked only in cycles with ``i_rd_en`` and
+during reset, and the pipeline from intake to write (748 flops in the
+synthesized netlist) only while a candidate is between its start and done
+handshakes. Entries from ``N`` on hold the fill value.
 
 Table build
 -----------
@@ -143,11 +147,30 @@ full build starts.
      - 1
      - 28
 
-Both banks sit in flops behind their own clock gates. A node above two leaves
-is never SPC and class entry 0 is never written, so synthesis keeps 2,657
-flops a bank. The build datapath (1,290 flops in the synthesized netlist) is
-clocked only from the build handshake to the done handshake. Tags, 18 bits and
-a valid bit per bank, and the read registers are ungated.
+Both banks sit in flops, and each bank has three clock gates, which follow
+``i_bank_gate_en`` of the bank and the build that writes it.
+
+.. list-table:: Clock gates of a table bank
+   :header-rows: 1
+
+   * - Gate
+     - Flops
+     - Clocked in
+   * - ``u_frozen_gate``
+     - frozen mask, CRC start value and ``n`` (540)
+     - the first cycle of a build and the cycles of the last stream stage
+   * - ``u_role_gate``
+     - roles (840)
+     - the cycles that append roles
+   * - ``u_class_gate``
+     - node classes (1,277)
+     - the two classification cycles
+
+A node above two leaves is never SPC and class entry 0 is never written, so
+synthesis keeps 2,657 flops a bank. A build that finds its ``(K, E)`` in the
+bank clocks none of them. The build datapath (1,290 flops in the synthesized
+netlist) is clocked only from the build handshake to the done handshake. Tags,
+18 bits and a valid bit per bank, and the read registers are ungated.
 
 Reads
 ~~~~~

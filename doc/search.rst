@@ -214,24 +214,35 @@ that it lets through. Each gated group sits behind ``ht_clkgate``.
 
    * - Enable
      - High
+     - Combined in the gates with
    * - ``o_lane_gate_en[l]``
      - lanes below the list size of the pass, from the cycle after the pass
        handshake through the first cycle in which its result is offered
+     - the write of each group of the lane, while the lane holds a path or at
+       the fork that gives it one
    * - ``o_pe_gate_en``
      - all four groups, in the same cycles as lane 0
+     - an operand load of a live lane by a step or node read that covers the
+       group
    * - ``o_llr_bank_gate_en[b]``
      - from the cycle after the recovery start handshake for bank ``b``
        through the cycle of its done handshake
+     - the fill of the bank or a write into the 16-entry slice
    * - ``o_tab_bank_gate_en[b]``
      - from the cycle after the build start handshake for bank ``b`` through
        the cycle of its done handshake
+     - the build cycles that write the frozen mask, the roles or the node
+       classes
 
-During a list-2 pass lanes 2 to 7 are off, and no lane is clocked while no pass
-runs. The decoder writes no lane once its result is offered, so a result held
-for retirement keeps every lane off. The core also gates the operand registers
-of each PE group by the step size. The LLR and table banks are clocked only
-while they are written. A pass reads both through ports that need no bank clock
-(the channel read register of ``ht_ratercv`` has its own gate).
+The enables of this unit open a window, and each gate behind them is clocked
+only in the cycles of that window in which its own flops are loaded. The gates
+of the core are listed in ``doc/sclcore.rst`` and those of the banks in
+``doc/frontend.rst``. During a list-2 pass lanes 2 to 7 are off, and no lane
+is clocked while no pass runs. The decoder writes no lane once its result is
+offered, so a result held for retirement keeps every lane off. A pass reads
+both banks through ports that need no bank clock (the channel read register of
+``ht_ratercv`` has its own gate, clocked only when a step at the root stage is
+issued).
 
 Inside the unit the candidate words and the header of each job table, and the
 compare table of the reorder store, are clocked only in the cycles that write
@@ -247,16 +258,140 @@ them.
      - 960
      - candidate word for table ``t``
    * - ``u_order.g_table[t].u_header_gate``
-     - 433
+     - 393
      - job start into table ``t``
    * - ``u_ret.u_table_gate``
      - 2,352
      - result written to the store
 
 The flop counts are those of the synthesized netlist. The top bit of the
-candidate count in a header is always zero and is dropped. The compare table
+candidate count in a header is always zero, and the rerun fields of the list-8
+line words are never read, so both are dropped. The compare table
 has exactly 48 rows of 49 flops, because its rows are written and read through
 decoded slot numbers.
+
+``make gate-use`` counts, for every gate of the block over the job of
+``target36`` on the default build (8,858 cycles from the doorbell to the last
+write response), the clock edges that the gate lets through and the edges in
+which at least one flop behind it takes a new value. The table sums both by
+group of gates, each edge weighted by the ``FLOPS`` of its gate, in thousands
+of flop-edges. An edge that changes no flop is not always avoidable (a write of
+the value already held, or one flop of a gate that changes while the others
+keep theirs). The table was measured with the decode stage of ``ht_crcsel``
+counted at 389 flops, of which synthesis keeps 340, so the gates now hold
+73,441 flops.
+
+.. list-table:: Use of the clock gates over the 36-candidate job
+   :header-rows: 1
+
+   * - Group
+     - Gates
+     - Flops
+     - Enabled
+     - With a new value
+   * - partial sums of the lanes
+     - 72
+     - 4,088
+     - 1,628
+     - 600
+   * - operand groups of the lanes
+     - 32
+     - 8,192
+     - 1,444
+     - 1,389
+   * - recovery pipeline
+     - 1
+     - 748
+     - 1,180
+     - 791
+   * - table build pipeline
+     - 1
+     - 1,290
+     - 975
+     - 882
+   * - node decoder: ranks and hard decisions
+     - 1
+     - 1,984
+     - 659
+     - 649
+   * - node decoder: lane state
+     - 1
+     - 840
+     - 488
+     - 307
+   * - LLR rows of the lanes
+     - 96
+     - 32,640
+     - 444
+     - 422
+   * - payloads
+     - 8
+     - 768
+     - 360
+     - 124
+   * - table banks: frozen mask, CRC start value, ``n``
+     - 2
+     - 1,080
+     - 321
+     - 102
+   * - LLR bank slices
+     - 64
+     - 8,192
+     - 283
+     - 223
+   * - table banks: roles
+     - 2
+     - 1,680
+     - 166
+     - 15
+   * - CRC batch stages
+     - 2
+     - 1,370
+     - 227
+     - 227
+   * - channel read register
+     - 1
+     - 1,024
+     - 150
+     - 125
+   * - node sums of the lanes
+     - 16
+     - 1,646
+     - 126
+     - 125
+   * - compare table
+     - 1
+     - 2,352
+     - 85
+     - 85
+   * - node decoder: penalties and information bits
+     - 2
+     - 256
+     - 89
+     - 88
+   * - table banks: node classes
+     - 2
+     - 2,554
+     - 46
+     - 31
+   * - job tables
+     - 4
+     - 2,786
+     - 35
+     - 35
+   * - all gates
+     - 308
+     - 73,490
+     - 8,706
+     - 6,220
+
+The 10,883 flops that sit behind no gate (the 84,324 flops of the enable
+fraction less the 73,441 behind gates) add about 96,400 thousand flop-edges in
+the same job, eleven times the gated total. In the elaboration of ``make elab`` the largest ungated
+groups are the read master of ``ht_bus`` (1,196 flops), the CCE cache (883),
+the retirement (823) and candidate order (749) of this unit, the pointer table
+and stage registers of ``ht_sclpath`` (576), the register file (517) and the
+metric line (506).
 
 Build options
 -------------

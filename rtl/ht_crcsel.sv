@@ -178,7 +178,35 @@ module ht_crcsel
     else decode_valid_r <= batch_in;
   end
 
-  always_ff @(posedge i_clk) begin
+  // both batch stages are clocked only in the cycles that load them, a few per node
+  logic decode_clk;
+  logic check_clk;
+
+  // A row index is its position less 24, so its low three bits equal the position's, and the top
+  // count bit equals the last on bit. Synthesis merges those flops.
+  localparam int ROW_SHARED_W = 3;
+
+  ht_clkgate #(
+      .FLOPS($bits(
+          {decode_on_r, decode_pos_r, decode_row_r, decode_bits_r, decode_count_r}
+      ) - BATCH * ROW_SHARED_W - 1)
+  ) u_decode_gate (
+      .i_clk (i_clk),
+      .i_en  (batch_in),
+      .o_gclk(decode_clk)
+  );
+
+  ht_clkgate #(
+      .FLOPS($bits(
+          {check_row_r, check_onehot_r, check_parity_r, check_rnti_r, check_bits_r, check_count_r}
+      ))
+  ) u_check_gate (
+      .i_clk (i_clk),
+      .i_en  (decode_valid_r),
+      .o_gclk(check_clk)
+  );
+
+  always_ff @(posedge decode_clk) begin
     if (batch_in) begin
       for (int j = 0; j < BATCH; j++) begin
         decode_on_r[j]  <= NODE_BITS_W'(j) < i_bits_count;
@@ -196,7 +224,7 @@ module ht_crcsel
     else check_valid_r <= decode_valid_r && !i_start;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge check_clk) begin
     if (decode_valid_r) begin
       for (int j = 0; j < BATCH; j++) begin
         logic payload;

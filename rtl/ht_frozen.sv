@@ -268,7 +268,6 @@ module ht_frozen
   node_class_e node_class[NMAX];
 
   // bank storage
-  logic [1:0] bank_clk;
   logic [1:0][NMAX-1:0] bank_frozen;
   logic [1:0][K_MAX-1:0][ROLE_W-1:0] bank_role;
   node_class_e [1:0][NMAX-1:0] bank_class;
@@ -619,9 +618,12 @@ module ht_frozen
     end
   end
 
-  // table banks in gated flops
+  // table banks in gated flops, with a gate for each part that a build writes at its own time
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic build_here;
+    logic frozen_clk;
+    logic role_clk;
+    logic class_clk;
     logic [NMAX-1:0] frozen_r;
     logic [K_MAX-1:0][ROLE_W-1:0] role_r;
     node_class_e [NMAX-1:0] class_r;
@@ -632,49 +634,67 @@ module ht_frozen
     // keeps neither that entry nor the spc bit of those nodes
     localparam int CLASS_CONST_BITS = $bits(node_class_e) + NMAX / 2;
 
-    ht_clkgate #(
-        .FLOPS($bits({frozen_r, role_r, class_r, crc_init_r, n_log_r}) - CLASS_CONST_BITS)
-    ) u_gate (
-        .i_clk (i_clk),
-        .i_en  (i_bank_gate_en[b]),
-        .o_gclk(bank_clk[b])
-    );
-
     assign build_here = (bank_r == 1'(b));
 
-    always_ff @(posedge bank_clk[b]) begin
-      if (build_here && init_en) begin
+    // positions are picked only in the cycles of the last stream stage
+    ht_clkgate #(
+        .FLOPS($bits({frozen_r, crc_init_r, n_log_r}))
+    ) u_frozen_gate (
+        .i_clk (i_clk),
+        .i_en  (i_bank_gate_en[b] & build_here & (init_en | p5_valid_r)),
+        .o_gclk(frozen_clk)
+    );
+
+    ht_clkgate #(
+        .FLOPS($bits(role_r))
+    ) u_role_gate (
+        .i_clk (i_clk),
+        .i_en  (i_bank_gate_en[b] & build_here & r5_valid_r),
+        .o_gclk(role_clk)
+    );
+
+    ht_clkgate #(
+        .FLOPS($bits(class_r) - CLASS_CONST_BITS)
+    ) u_class_gate (
+        .i_clk (i_clk),
+        .i_en  (i_bank_gate_en[b] & build_here & (state_r inside {S_CLASS_LOW, S_CLASS_HIGH})),
+        .o_gclk(class_clk)
+    );
+
+    always_ff @(posedge frozen_clk) begin
+      if (init_en) begin
         frozen_r <= '1;
         crc_init_r <= CRC_INITS[code_r.a];
         n_log_r <= code_r.n_log;
-      end else if (build_here) begin
+      end else begin
         frozen_r <= frozen_r & ~info_set;
       end
+    end
 
-      if (build_here && r5_valid_r) begin
-        for (int r = 0; r < ROLE_ROWS; r++) begin
-          for (int l = 0; l < LANES; l++) begin
-            if (r * LANES + l < K_MAX) begin
-              if ((r5_row_r == ROLE_ROW_W'(r) && r5_low_mask_r[l]) ||
-                  (r5_row_r + 1'b1 == ROLE_ROW_W'(r) && r5_high_mask_r[l])) begin
-                role_r[r*LANES+l] <= r5_rot_r[l];
-              end
+    always_ff @(posedge role_clk) begin
+      for (int r = 0; r < ROLE_ROWS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (r * LANES + l < K_MAX) begin
+            if ((r5_row_r == ROLE_ROW_W'(r) && r5_low_mask_r[l]) ||
+                (r5_row_r + 1'b1 == ROLE_ROW_W'(r) && r5_high_mask_r[l])) begin
+              role_r[r*LANES+l] <= r5_rot_r[l];
             end
           end
         end
       end
+    end
 
-      // the class table is read only by the node decoders, so these loops are dead in a build
-      // whose decoder walks every leaf
-      // verilator lint_off UNUSEDLOOP
-      if (build_here && state_r == S_CLASS_LOW) begin
+    // the class table is read only by the node decoders, so these loops are dead in a build
+    // whose decoder walks every leaf
+    // verilator lint_off UNUSEDLOOP
+    always_ff @(posedge class_clk) begin
+      if (state_r == S_CLASS_LOW) begin
         for (int v = CLASS_SPLIT; v < NMAX; v++) class_r[v] <= node_class[v];
-      end
-      if (build_here && state_r == S_CLASS_HIGH) begin
+      end else begin
         for (int v = 1; v < CLASS_SPLIT; v++) class_r[v] <= node_class[v];
       end
-      // verilator lint_on UNUSEDLOOP
     end
+    // verilator lint_on UNUSEDLOOP
 
     assign bank_frozen[b] = frozen_r;
     assign bank_role[b] = role_r;

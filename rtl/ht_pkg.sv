@@ -170,10 +170,12 @@ package ht_pkg;
   } cand_word_t;
 
   // metric line word of a job, the rerun field read from list-2 words only
+  localparam int RERUN_W = 8;
+
   typedef struct packed {
     logic [15:0] offset;
-    logic [7:0]  rerun;
-    logic [7:0]  slope;
+    logic [RERUN_W-1:0] rerun;
+    logic [7:0] slope;
   } line_t;
 
   // by list size (0 for 2, 1 for 8) and level, the words of unwritten line words; listed from

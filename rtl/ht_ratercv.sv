@@ -192,7 +192,6 @@ module ht_ratercv
   logic [NMAX-1:0][LLR_W-1:0] write_data;
 
   // banks
-  logic [1:0] bank_clk;
   logic [1:0][NMAX-1:0][LLR_W-1:0] bank_llr;
   logic rd_clk;
   logic [1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] rd_data_r;
@@ -474,28 +473,32 @@ module ht_ratercv
     end
   end
 
-  // llr banks in gated flops
+  // llr banks in gated flops, one gate per slice of LANES entries
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [NMAX-1:0][LLR_W-1:0] llr_r;
+    for (genvar slice = 0; slice < GROUPS; slice++) begin : g_slice
+      logic gclk;
+      logic slice_en;
+      logic [LANES-1:0][LLR_W-1:0] llr_r;
 
-    ht_clkgate #(
-        .FLOPS($bits(llr_r))
-    ) u_gate (
-        .i_clk (i_clk),
-        .i_en  (i_bank_gate_en[b]),
-        .o_gclk(bank_clk[b])
-    );
+      assign slice_en = bank_r == 1'(b) && (init_r || write_en[slice*LANES+:LANES] != '0);
 
-    always_ff @(posedge bank_clk[b]) begin
-      if (bank_r == 1'(b)) begin
-        for (int i = 0; i < NMAX; i++) begin
+      ht_clkgate #(
+          .FLOPS($bits(llr_r))
+      ) u_gate (
+          .i_clk (i_clk),
+          .i_en  (i_bank_gate_en[b] & slice_en),
+          .o_gclk(gclk)
+      );
+
+      always_ff @(posedge gclk) begin
+        for (int i = 0; i < LANES; i++) begin
           if (init_r) llr_r[i] <= fill_r;
-          else if (write_en[i]) llr_r[i] <= write_data[i];
+          else if (write_en[slice*LANES+i]) llr_r[i] <= write_data[slice*LANES+i];
         end
       end
-    end
 
-    assign bank_llr[b] = llr_r;
+      assign bank_llr[b][slice*LANES+:LANES] = llr_r;
+    end
   end
 
   // read port, clocked only on reads and in reset

@@ -165,9 +165,10 @@ module ht_search_order
         .o_gclk(word_clk)
     );
 
-    // the top bit of the candidate count is always zero, since the bus refuses counts above 48
+    // the top bit of the candidate count is always zero, since the bus refuses counts above 48,
+    // and the rerun fields of the list-8 line words are never read, so synthesis drops both
     ht_clkgate #(
-        .FLOPS($bits(job_hdr_t) - 1)
+        .FLOPS($bits(job_hdr_t) - 1 - LEVELS * RERUN_W)
     ) u_header_gate (
         .i_clk (i_clk),
         .i_en  (header_en),

@@ -9,8 +9,8 @@ import tempfile
 from pathlib import Path
 
 
-def clkgate_params(top, file_list, params):
-    """Hierarchical path of every ht_clkgate below top, with its FLOPS value."""
+def clkgate_params(top, file_list, params, blocks):
+    """Hierarchical path of every ht_clkgate below top, outside hard blocks, with its FLOPS value."""
     with tempfile.TemporaryDirectory() as tmp:
         ast_path = Path(tmp) / "ast.json"
         cmd = ["slang", "-q", "--top", top, "-f", str(file_list), "--ast-json", str(ast_path)]
@@ -50,6 +50,8 @@ def clkgate_params(top, file_list, params):
             if isinstance(body, str):
                 body = bodies[body.split()[0]]
             name = f"{path}.{node['name']}"
+            if body.get("name") in blocks:
+                return
             if body.get("name") == "ht_clkgate":
                 flops = [m for m in body.get("members", []) if m.get("name") == "FLOPS"]
                 if len(flops) != 1:
@@ -96,12 +98,14 @@ def main():
     parser.add_argument("--files", type=Path, required=True)
     parser.add_argument("--gates", type=Path, required=True)
     parser.add_argument("-G", dest="params", action="append", default=[])
+    parser.add_argument("--block", dest="blocks", action="append", default=[],
+                        help="module laid out as a hard block, whose gates its own synthesis checks")
     args = parser.parse_args()
 
     if not args.gates.is_file():
         print(f"FAIL: missing {args.gates}")
         return 1
-    expected = clkgate_params(args.top, args.files.resolve(), args.params)
+    expected = clkgate_params(args.top, args.files.resolve(), args.params, set(args.blocks))
     found = netlist_gates(args.gates)
 
     failures = 0

@@ -86,26 +86,7 @@ close $out
 report_checks -path_delay max -scenes WC -group_path_count 10 -format end >> $report
 
 # flops behind each clock gate, through any buffers on the gated clock
-proc gated_flops {net} {
-  set flops 0
-  foreach iterm [$net getITerms] {
-    if {![$iterm isInputSignal]} {
-      continue
-    }
-    set inst [$iterm getInst]
-    switch -glob [[$inst getMaster] getName] {
-      DFF* - SDF* - ASYNC_DFF* { incr flops }
-      BUF* - HB* {
-        foreach out [$inst getITerms] {
-          if {[$out isOutputSignal] && [$out getNet] != "NULL"} {
-            incr flops [gated_flops [$out getNet]]
-          }
-        }
-      }
-    }
-  }
-  return $flops
-}
+source $::env(HT_SYN_DIR)/gated_flops.tcl
 
 set out [open $::env(SYNTH_GATES) w]
 foreach inst [$block getInsts] {
