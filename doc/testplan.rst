@@ -38,7 +38,7 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        data and response handshakes (AW before W, W before AW or both
        together). Any ``AxPROT`` can be given. The response ready rises
        after the last address or data handshake and the drawn gap. With a
-       ready-ahead share (``+HOST_AHEAD=P``, default 0), an access raises
+       ready-ahead share (``+HOST_AHEAD=P``, default 50), an access raises
        ``BREADY`` or ``RREADY`` with its address instead, with probability
        P %, so the ready is already high when the address is taken. The
        ready then stays high while the port is idle, until an access without
@@ -104,10 +104,13 @@ py3gpp's SC decoder before it is written.
 
 Jobs of the register and bus tests hold only invalid candidates (unknown level,
 A outside 12 to 96, A + 24 above 108 L, last CCE above 255), so their records
-are known without decoding and the tests do not depend on the decoder. These
-tests run with ``+HOST_AHEAD=50``. A test run with a share between 1 and 99
-fails unless it took write and read responses both with and without the ready
-ahead, and prints how many of each.
+are known without decoding and the tests do not depend on the decoder.
+
+Every top-level test runs with the default ready-ahead share of 50 %. A test
+run with a share between 1 and 99 fails unless it took write and read
+responses both with and without the ready ahead, and prints how many of each.
+``ready_after_valid`` is left out of this check, because its host holds every
+ready until the response is valid.
 
 Protocol checker
 ----------------
@@ -160,8 +163,12 @@ The testbench is compiled with::
 and run from the repository root as ``Vht_tb +TEST=name [+VEC=file] [+SEED=n]
 [+HOST_AHEAD=P] +verilator+rand+reset+2 +verilator+seed+n``.
 ``dv/tests/testlist.txt`` lists every test with its arguments, and each runs
-on both builds. A test prints exactly one line ``TEST name PASS`` or ``TEST
-name FAIL: reason``. ``+DUMP`` prints every record read back.
+on both builds. ``dv/run_tests.py`` starts its tests in the order given, and
+``make test`` gives the reference-model and unit tests first, then each line
+of the list on both builds before the next line, so the longest tests head
+the list and run beside the others. A test prints exactly one line ``TEST
+name PASS`` or ``TEST name FAIL: reason``. ``+DUMP`` prints every record read
+back.
 
 A decode test that passes every check but was compiled with ``HT_TB_NO_REF``
 defined fails with the reason ``no reference model``.
@@ -265,11 +272,10 @@ Register and bus tests
        at the ring end. ``RING_RSV`` and ``RING_WR`` must read 32 after it,
        ``RING_RD`` of 33 (past ``RING_WR``) and 65,519 (behind itself) are
        refused, 65,535, 0 and 32 are taken in turn, and one more job runs.
-       The test is not in ``dv/tests/testlist.txt`` and runs only by hand
-       (``+TEST=ring_wrap_max +HOST_AHEAD=50``), because it takes about
-       508,000 cycles, which took 70 to 86 s on either build. The register
-       port sets the pace, 53 writes of about seven cycles for every 48
-       records.
+       The test takes about 508,000 cycles and is by far the longest
+       top-level test, so it heads ``dv/tests/testlist.txt`` and starts
+       first. The register port sets the pace, 53 writes of about seven
+       cycles for every 48 records.
 
 Decode tests
 ------------
@@ -520,9 +526,11 @@ the memory keeps to the conditions of the job bound.
      - Level-2 DCIs of A 72 (N 256, shortening) at 3 dB (sigma 0.5, LLR
        scale 20). Their walk ends on the rate-0 node of leaves 224 to 255,
        which adds a penalty per lane without a fork, so the smallest metric
-       M of the list can leave lane 0 at the last check. On AWGN alone the
-       +127 of the shortened positions keeps every LLR of that node positive
-       and no lane pays there, so the test turns up to seven channel LLRs of
+       M of the list can leave lane 0 at the last check. At this Es/N0 and
+       LLR scale the +127 of the shortened positions kept every LLR of that
+       node positive for lane 0 in the model runs that chose the case
+       (``line_least_noise`` finds such passes on AWGN alone at a lower Es/N0
+       with full-scale LLRs), so the test turns up to seven channel LLRs of
        the candidate to full scale against their sign. They are drawn from
        the noise seed among the positions that g alone combines into one LLR
        of the last node. A candidate qualifies when the model, with the line
@@ -542,6 +550,18 @@ the memory keeps to the conditions of the job bound.
        where the single list-8 pass must give 1, 0, 0 and 0. Each candidate
        runs as a job of its own, and the model's record and statistics must
        equal these values too.
+   * - ``line_least_noise``
+     - ``line_least_noise``
+     - The checks of ``line_least`` on level-2 DCIs of A 80 (N 256,
+       shortening) at 0.9 dB (sigma 0.9) with LLR scale 60, so that most LLRs
+       sit at full scale, and with no LLR changed by the test. In the passes
+       chosen, lane 0 pays more than the lane of the smallest metric in the
+       last node, the rate-0 node of leaves 224 to 255, although that node
+       holds the +127 of the shortened positions. The noise seed of each job
+       is the case's, the first from 5000 at which the model gives such a
+       pass (2 of 40,787 list-2 passes and 12 of 61,222 list-8 passes that
+       reached their end over 2,000 seeds), and moves on from it up to 256
+       seeds.
    * - ``margin_rerun``
      - ``margin_rerun``
      - Level-1 DCIs of A 20 (N 128, puncturing) at 3 dB (sigma 0.5, LLR
@@ -562,6 +582,35 @@ the memory keeps to the conditions of the job bound.
        build without adaptive list runs the same list-8 passes and must read
        1 pass and no rerun. The model's records and statistics must equal
        these values too.
+   * - ``rerun_last``
+     - ``rerun_last``
+     - DCIs of A 20 sent to an RNTI that differs from the monitored one in
+       bit 13 or 14, whose walk ends on an SPC node of 16 leaves: level 1
+       (N 128, puncturing) at 1.9 dB (sigma 0.8, LLR scale 8) with flat words
+       of both list sizes, and level 16 (N 512, repetition) at -10.9 dB
+       (sigma 3.5) with the open list-2 word and a flat list-8 word. In each
+       job a candidate qualifies when the model of the adaptive list ends its
+       list-2 pass not found at the end, because the detection margin rejects
+       its match, reruns it, finds nothing at list size 8, and raises the
+       smallest metric M of the rerun in its last node. A flat list-2 word
+       takes the smallest offset at which the pass stays within its line at
+       every check and the smallest rerun field that passes the rerun test.
+       The list-8 offset is the largest with ``256 M > R`` at the last check,
+       and the model must end the rerun there with a line abort. The noise
+       seed of each job is the case's, the first from a round number at
+       which the model gives such a rerun (one of 315 reruns that reached
+       their end over 5,000 seeds at level 1, two of three over 300 seeds at
+       level 16), and moves on from it up to eight seeds. The candidate runs
+       as a job of its own at that offset, whose record must be not found
+       with the rerun and abort flags and metric M, with ``STAT_PASSES``,
+       ``STAT_RERUNS``, ``STAT_ABORTS`` and ``STAT_DEPTH`` at 2, 1, 1 and K.
+       It runs again with the list-8 offset one higher, where the rerun
+       reaches its end within the line (rerun flag, no abort flag, 2, 1, 0
+       and 0), and under the flat list-2 word with the rerun field one
+       lower, where the list-2 pass is final (no flags, 1, 0, 0 and 0). The
+       build without adaptive list runs the first two of each job as single
+       list-8 passes, with 1 pass and no rerun. The model's records and
+       statistics must equal these values too.
 
 CCE fetch and cache tests
 -------------------------
@@ -944,7 +993,7 @@ that reach each one.
    * - ``c_axil_b_ahead``, ``c_axil_r_ahead``
      - ``BREADY`` high at the address or data handshake of a write,
        ``RREADY`` high at the address handshake of a read
-     - bus tests
+     - every test
    * - ``c_irq``
      - ``o_irq`` high
      - ``irq``, decode tests

@@ -177,11 +177,12 @@ module ht_tb
     $finish;
   endtask
 
-  // a test run with a ready-ahead share must have taken responses both ways
+  // A test run with a ready-ahead share must have taken responses both ways. The strict host of
+  // ready_after_valid never raises a ready ahead, so it is left out.
   function automatic string host_modes_used();
     host_c host;
     host = env.host;
-    if (host.ahead_pct <= 0 || host.ahead_pct >= 100) return "";
+    if (host.ahead_pct <= 0 || host.ahead_pct >= 100 || host.ready_after_valid) return "";
     $display("host: %0d writes and %0d reads with the ready ahead, %0d and %0d without",
              host.ahead_writes, host.ahead_reads, host.late_writes, host.late_reads);
     if (host.ahead_writes == 0 || host.late_writes == 0 || host.ahead_reads == 0 ||
@@ -216,7 +217,7 @@ module ht_tb
     env.seed = seed;
     env.rng  = seed * 32'h9E37_79B9 + 1;
     env.mem.set_defaults(seed);
-    if (!$value$plusargs("HOST_AHEAD=%d", ahead)) ahead = 0;
+    if (!$value$plusargs("HOST_AHEAD=%d", ahead)) ahead = 50;
     env.host.configure(seed, 2, ahead);
 
     // a single reset cycle from random state in rand_init, eight elsewhere

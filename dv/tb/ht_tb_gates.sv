@@ -1,10 +1,9 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design in make synth (85,026; the flops behind every gate were compared with
-  // their FLOPS values once, in the same run), the 228 that the metric line of frozen-leaf
-  // magnitudes added, 14 of them gated, and the 63 ungated select flops that the lanes' own copies
-  // added, each counted by a Yosys elaboration of the designs before and after
-  localparam longint SYNTH_FLOPS = 85_317;
+  // flops of the full design in make synth (84,308; the flops behind every gate equal their FLOPS
+  // values in the same run) and the 16 ungated flops of the sibling order sent to the sorter, added
+  // after that run
+  localparam longint SYNTH_FLOPS = 84_324;
 
   // sums over every clock gate
   longint gated_flops;

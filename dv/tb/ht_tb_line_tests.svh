@@ -761,13 +761,14 @@ function automatic void jam_last_step(job_c job, int i, walk_step_t last);
 endfunction
 
 // A pass whose smallest metric has left lane 0 at its last check. The codes are shortened, so
-// the walk ends on a rate-0 node, which adds a penalty per lane without a fork. The flat offset
+// the walk ends on rate-0 nodes, which add a penalty per lane without a fork. The flat offset
 // is the smallest at which the smallest metric stays within the line there, and lane 0's metric
 // must lie above it, so the pass reaches its end, where a line judged on lane 0 would end it
 // with a line abort. The first part takes a list-2 pass that finds its DCI. The second opens
 // the list-2 word and takes a list-8 rerun, and the build without adaptive list runs only the
 // second part, as its single list-8 pass. Job k of the case holds the DCIs and words of part k.
-task automatic test_line_least(output string why);
+// With jam clear the channel LLRs are those of the plant alone.
+task automatic test_line_least(output string why, input bit jam);
   job_c list [$];
   int   parts[$];
   int   g;
@@ -848,7 +849,7 @@ task automatic test_line_least(output string why);
         t = tx_cand_of(job, i);
         if (picked != null || t < 0) continue;
         env.tree_walk(job.cand[i], walk);
-        jam_last_step(job, i, walk[walk.size()-1]);
+        if (jam) jam_last_step(job, i, walk[walk.size()-1]);
         pe = env.pass_end(with_offset(job, w, 'hFFFE), i, env.adaptive_en);
         if (!reaches_end(pe, s, walk.size()) || pe.least[s] >= pe.lane0[s]) continue;
         if (part == 0 && !pe.found[0]) continue;
@@ -864,8 +865,8 @@ task automatic test_line_least(output string why);
       end
     end
     if (picked == null) begin
-      tb_error($sformatf("line_least: no noise seed within 256 parts the two metrics of a %s", label
-               ));
+      tb_error($sformatf("%s: no noise seed within 256 parts the two metrics of a %s", test_name,
+                         label));
       continue;
     end
 
@@ -891,41 +892,43 @@ task automatic test_line_least(output string why);
         stats.depth  = 32'(pe.last[0].info_before + pe.last[0].info);
       end
     end
-    $display("line_least: %s (cce %0d level %0d A %0d), word %08h, mu %0d, R %0d at the %s",
-             picked.name, picked.cand[0].first_cce, picked.cand[0].level, picked.cand[0].a,
+    $display("%s: %s (cce %0d level %0d A %0d), word %08h, mu %0d, R %0d at the %s",
+             test_name, picked.name, picked.cand[0].first_cce, picked.cand[0].level,
+             picked.cand[0].a,
              picked.line[w], mu, offset * mu, step_str(pe.last[s]));
     ending = "not found";
     if (pe.found[s]) ending = "found";
-    $display("line_least: %s, 256 M %0d, 256 times lane 0's metric %0d, %s", label,
+    $display("%s: %s, 256 M %0d, 256 times lane 0's metric %0d, %s", test_name, label,
              256 * int'(pe.least[s]), 256 * int'(pe.lane0[s]), ending);
 
     // the model against the specification
     if (!reaches_end(pe, s, walk.size()) || pe.line_abort[s])
-      tb_error({"line_least ", label, ": the model does not reach the end within the line"});
+      tb_error({test_name, " ", label, ": the model does not reach the end within the line"});
     if (256 * int'(pe.least[s]) > offset * mu || 256 * int'(pe.lane0[s]) <= offset * mu)
-      tb_error($sformatf("line_least %s: R %0d does not part the two metrics", label, offset * mu));
+      tb_error($sformatf("%s %s: R %0d does not part the two metrics", test_name, label,
+                         offset * mu));
     model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
     spec  = {rec_str(want), ", ", stats_str(stats)};
     if (pe.rec !== want || pe.stats != stats)
       tb_error($sformatf(
-               "line_least %s: the model gives %s, the specification %s", label, model, spec));
+               "%s %s: the model gives %s, the specification %s", test_name, label, model, spec));
 
     // the block against both
     run_alone(picked, {test_name, " ", label}, seen);
     if (!env.act_rec.exists(env.g_total - 1)) begin
-      tb_error($sformatf("line_least %s: record not read", label));
+      tb_error($sformatf("%s %s: record not read", test_name, label));
       continue;
     end
     r = env.act_rec[env.g_total-1];
-    $display("line_least: %s, record %s, %s", label, rec_str(r), stats_str(seen));
+    $display("%s: %s, record %s, %s", test_name, label, rec_str(r), stats_str(seen));
     if (r !== want)
-      tb_error($sformatf("line_least %s: record %s, expected %s", label, rec_str(r), rec_str(want)
-               ));
+      tb_error($sformatf("%s %s: record %s, expected %s", test_name, label, rec_str(r),
+                         rec_str(want)));
     if (r.aborted && !want.aborted)
-      tb_error({"line_least ", label, ": an abort, as if the line read lane 0's metric"});
+      tb_error({test_name, " ", label, ": an abort, as if the line read lane 0's metric"});
     if (seen != stats)
-      tb_error($sformatf("line_least %s: %s, expected %s", label, stats_str(seen), stats_str(stats)
-               ));
+      tb_error($sformatf("%s %s: %s, expected %s", test_name, label, stats_str(seen),
+                         stats_str(stats)));
   end
 endtask
 
@@ -1085,6 +1088,224 @@ task automatic test_margin_rerun(output string why);
   end
 endtask
 
+// the same job with one line word replaced
+function automatic job_c with_word(job_c job, int w, logic [31:0] word);
+  job_c other;
+  other = new job;
+  other.line[w] = word;
+  other.line_given[w] = 1'b1;
+  return other;
+endfunction
+
+// flat line word of an offset and a rerun field
+function automatic logic [31:0] flat_word(int offset, int rerun);
+  return {16'(offset), 8'(rerun), 8'h00};
+endfunction
+
+// A list-2 pass that reaches its end not found, because the detection margin rejects its crc
+// match, is rerun, and its list-8 rerun crosses a flat line at the check of its last node, an SPC
+// node in which every path may pay. Each job of the case gives one candidate. A flat list-2 word
+// takes the smallest offset that keeps the pass within its line at every check and the smallest
+// rerun field that passes the rerun test, and an open one reruns every pass that is not found.
+// The list-8 offset is the largest that ends the rerun on its line, and the model must end the
+// rerun at its last check there. The candidate then runs again with the list-8 offset one higher,
+// where the rerun reaches its end within the line, and on the default build under a flat list-2
+// word with the rerun field one lower, where the list-2 pass is final. The build without adaptive
+// list runs the two list-8 offsets as single passes. The noise seed of a job is the case's, which
+// a search of the model chose, and moves on from it up to eight seeds.
+task automatic rerun_last_job(job_c base, int k);
+  job_c picked;
+  walk_step_t walk[$];
+  int parts[$];
+  int w2;
+  int w8;
+  int offset2;
+  int rerun;
+  int offset8;
+  int unit;
+  bit open2;
+  logic [31:0] word2;
+  w2 = int'(level_index(base.cand[0].level));
+  w8 = LEVELS + w2;
+  open2 = base.line[w2][31:16] == ht_ref_pkg::REF_LINE_OPEN;
+  unit = ht_ref_pkg::REF_RERUN_UNIT;
+
+  // first noise seed and candidate whose rerun raises its smallest metric in the last node
+  picked = null;
+  offset2 = 0;
+  rerun = 0;
+  offset8 = 0;
+  for (int tries = 0; tries < 8 && picked == null; tries++) begin
+    job_c job;
+    job = reseeded(base, base.nseed + tries);
+    foreach (job.cand[i]) begin
+      pass_end_t pe;
+      int mu;
+      int keep[$];
+      if (picked != null || tx_cand_of(job, i) < 0) continue;
+      env.tree_walk(job.cand[i], walk);
+      mu = channel_mu(job, i);
+      if (mu == 0) continue;
+
+      // both passes to their last check with the lines out of the way
+      word2 = open2 ? base.line[w2] : flat_word('hFFFE, 255);
+      pe = env.pass_end(with_word(with_word(job, w2, word2), w8, flat_word('hFFFE, 0)), i, 1'b1);
+      if (!reaches_end(pe, 0, walk.size()) || pe.found[0] || pe.line_abort[0] || !pe.decoded[1]
+          || !reaches_end(pe, 1, walk.size()) || pe.found[1] || pe.line_abort[1])
+        continue;
+      if (pe.least[0] == 0 || pe.least[1] == 0) continue;
+      offset2 = (256 * int'(pe.least[0]) + mu - 1) / mu;
+      rerun   = (256 * int'(pe.least[0]) + unit * mu - 1) / (unit * mu);
+      offset8 = (256 * int'(pe.least[1]) - 1) / mu;
+      if (!open2 && (offset2 > 'hFFFE || rerun > 255)) continue;
+      if (!open2) word2 = flat_word(offset2, rerun);
+
+      // the largest list-8 offset that ends the rerun must end it at its last check
+      pe = env.pass_end(with_word(with_word(job, w2, word2), w8, flat_word(offset8, 0)), i, 1'b1);
+      if (!pe.decoded[1] || !pe.line_abort[1] || pe.steps[1] != walk.size()) continue;
+      keep.push_back(i);
+      picked = sub_job(job, keep, $sformatf("job %0d, noise seed %0d, candidate %0d", k, job.nseed,
+                                            i));
+    end
+  end
+  if (picked == null) begin
+    tb_error($sformatf(
+             "%s: job %0d, no noise seed within 8 gives a rerun that crosses at its last check",
+             test_name, k));
+    return;
+  end
+
+  parts.push_back(0);
+  parts.push_back(1);
+  if (env.adaptive_en && !open2) parts.push_back(2);
+  foreach (parts[p]) begin
+    job_c run;
+    pass_end_t pe;
+    record_t want;
+    record_t r;
+    job_stats_t stats;
+    job_stats_t seen;
+    string what;
+    string ending;
+    string model;
+    string spec;
+    int part;
+    int mu;
+    int k_bits;
+    part = parts[p];
+    run = with_word(picked, w8, flat_word((part == 1) ? offset8 + 1 : offset8, 0));
+    if (!open2) run = with_word(run, w2, flat_word(offset2, (part == 2) ? rerun - 1 : rerun));
+    what = "on the line at the last check";
+    if (part == 1) what = "list-8 offset one higher";
+    if (part == 2) what = "rerun field one lower";
+    run.name = $sformatf("%s, %s", picked.name, what);
+    env.tree_walk(run.cand[0], walk);
+    mu = channel_mu(run, 0);
+    k_bits = int'(run.cand[0].a) + CRC_W;
+    pe = env.pass_end(run, 0, env.adaptive_en);
+
+    // record and statistics of the specification, the metric from the model where the
+    // specification does not give it
+    want = '0;
+    want.status = ST_NOT_FOUND;
+    want.reran = env.adaptive_en && part != 2;
+    want.aborted = part == 0;
+    want.metric = (part == 0) ? pe.least[1] : pe.rec.metric;
+    stats = '0;
+    stats.passes = want.reran ? 2 : 1;
+    stats.reruns = want.reran ? 1 : 0;
+    if (part == 0) begin
+      stats.aborts = 1;
+      stats.depth  = 32'(k_bits);
+    end
+    $display("%s: %s (cce %0d level %0d A %0d), words %08h %08h, mu %0d", test_name, run.name,
+             run.cand[0].first_cce, run.cand[0].level, run.cand[0].a, run.line[w2], run.line[w8],
+             mu);
+    if (env.adaptive_en && open2)
+      $display("%s: list size 2 to the %s, 256 M %0d, open word", test_name, step_str(pe.last[0]),
+               256 * int'(pe.least[0]));
+    else if (env.adaptive_en)
+      $display("%s: list size 2 to the %s, 256 M %0d, R %0d, Or mu %0d", test_name, step_str(
+               pe.last[0]), 256 * int'(pe.least[0]), offset2 * mu,
+               unit * ((part == 2) ? rerun - 1 : rerun) * mu);
+    if (pe.decoded[1]) begin
+      ending = "not found";
+      if (pe.line_abort[1]) ending = "line abort";
+      $display("%s: list size 8 to the %s, 256 M %0d, R %0d, %s", test_name, step_str(pe.last[1]),
+               256 * int'(pe.least[1]), ((part == 1) ? offset8 + 1 : offset8) * mu, ending);
+    end
+
+    // the model against the specification
+    if (env.adaptive_en && (!reaches_end(pe, 0, walk.size()) || pe.found[0] || pe.line_abort[0]))
+      tb_error({test_name, " ", run.name,
+                ": the model's list-2 pass does not reach its end not found"});
+    if (part == 0 && (!pe.line_abort[1] || pe.crc_abort[1] || pe.steps[1] != walk.size()))
+      tb_error($sformatf("%s %s: the model's list-8 pass ends at the %s", test_name, run.name,
+                         step_str(pe.last[1])));
+    if (part == 1 && (!reaches_end(pe, 1, walk.size()) || pe.line_abort[1] || pe.found[1]))
+      tb_error({test_name, " ", run.name,
+                ": the model's list-8 pass does not reach its end not found"});
+    if (part == 2 && pe.decoded[1])
+      tb_error({test_name, " ", run.name, ": the model reruns the pass"});
+    model = {rec_str(pe.rec), ", ", stats_str(pe.stats)};
+    spec  = {rec_str(want), ", ", stats_str(stats)};
+    if (pe.rec !== want || pe.stats != stats)
+      tb_error($sformatf(
+               "%s %s: the model gives %s, the specification %s", test_name, run.name, model,
+               spec));
+
+    // the block against both
+    run_alone(run, {test_name, " ", run.name}, seen);
+    if (!env.act_rec.exists(env.g_total - 1)) begin
+      tb_error($sformatf("%s %s: record not read", test_name, run.name));
+      continue;
+    end
+    r = env.act_rec[env.g_total-1];
+    $display("%s: %s, record %s, %s", test_name, what, rec_str(r), stats_str(seen));
+    if (r !== want)
+      tb_error($sformatf("%s %s: record %s, expected %s", test_name, run.name, rec_str(r),
+                         rec_str(want)));
+    if (seen != stats)
+      tb_error($sformatf("%s %s: %s, expected %s", test_name, run.name, stats_str(seen),
+                         stats_str(stats)));
+  end
+endtask
+
+task automatic test_rerun_last(output string why);
+  job_c list[$];
+  env.load_vectors(list, why);
+  if (why != "") return;
+  foreach (list[k]) begin
+    int w2;
+    int w8;
+    if (list[k].tx.size() == 0) begin
+      why = $sformatf("%s: job %0d needs DCIs", env.vec_path, k);
+      return;
+    end
+    foreach (list[k].cand[i]) begin
+      if (list[k].cand[i].level != list[k].cand[0].level) begin
+        why = $sformatf("%s: job %0d mixes levels", env.vec_path, k);
+        return;
+      end
+    end
+    foreach (list[k].tx[t]) begin
+      if (tx_rnti_index(list[k], list[k].tx[t]) >= 0) begin
+        why = $sformatf("%s: job %0d sends DCI %0d to an RNTI of the job", env.vec_path, k, t);
+        return;
+      end
+    end
+    w2 = int'(level_index(list[k].cand[0].level));
+    w8 = LEVELS + w2;
+    if (!list[k].line_given[w2] || list[k].line[w2][7:0] != 0 || !list[k].line_given[w8] ||
+        list[k].line[w8][7:0] != 0) begin
+      why = $sformatf("%s: job %0d needs flat or open words of both list sizes", env.vec_path, k);
+      return;
+    end
+  end
+  env.memory_for_bound();
+  foreach (list[k]) rerun_last_job(list[k], k);
+endtask
+
 task automatic run_line_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -1094,7 +1315,9 @@ task automatic run_line_test(string name, output bit handled, output string why)
     "line_low_snr": test_line_low_snr(why);
     "rerun_found": test_rerun_found(why);
     "line_last": test_line_last(why);
-    "line_least": test_line_least(why);
+    "line_least": test_line_least(why, 1'b1);
+    "line_least_noise": test_line_least(why, 1'b0);
+    "rerun_last": test_rerun_last(why);
     "margin_rerun": test_margin_rerun(why);
     "line_reset_words": test_line_reset_words(why);
     "abort_depth", "abort_depth36": test_abort_depth_levels(why);

@@ -272,7 +272,10 @@ task automatic test_reset_first_access(output string why);
         bit w_done;
         bit ar_done;
         int waited;
+        // a ready left high by a host access ahead would take the responses
         @(negedge clk);
+        tbif.axil_bready  <= 1'b0;
+        tbif.axil_rready  <= 1'b0;
         tbif.axil_awaddr  <= REG_RING_SIZE;
         tbif.axil_awprot  <= 3'b000;
         tbif.axil_awvalid <= 1'b1;
