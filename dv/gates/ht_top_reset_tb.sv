@@ -6,7 +6,8 @@ module ht_top_reset_tb;
   localparam integer RUN_CYCLES = 64;
   localparam [31:0] ID_VALUE = 32'h4854_0100;
 
-  reg clk;
+  `include "ht_gates_ports.vh"
+
   reg i_rst_n;
   reg [11:0] i_axil_awaddr;
   reg i_axil_awvalid;
@@ -23,37 +24,7 @@ module ht_top_reset_tb;
   reg i_axi_wready;
   reg i_axi_bvalid;
 
-  wire o_axil_awready;
-  wire o_axil_wready;
-  wire [1:0] o_axil_bresp;
-  wire o_axil_bvalid;
-  wire o_axil_arready;
-  wire [31:0] o_axil_rdata;
-  wire [1:0] o_axil_rresp;
-  wire o_axil_rvalid;
-  wire o_irq;
-  wire [3:0] o_axi_arid;
-  wire [39:0] o_axi_araddr;
-  wire [7:0] o_axi_arlen;
-  wire [2:0] o_axi_arsize;
-  wire [1:0] o_axi_arburst;
-  wire [3:0] o_axi_arcache;
-  wire [2:0] o_axi_arprot;
-  wire o_axi_arvalid;
-  wire o_axi_rready;
-  wire [3:0] o_axi_awid;
-  wire [39:0] o_axi_awaddr;
-  wire [7:0] o_axi_awlen;
-  wire [2:0] o_axi_awsize;
-  wire [1:0] o_axi_awburst;
-  wire [3:0] o_axi_awcache;
-  wire [2:0] o_axi_awprot;
-  wire o_axi_awvalid;
-  wire [127:0] o_axi_wdata;
-  wire [15:0] o_axi_wstrb;
-  wire o_axi_wlast;
-  wire o_axi_wvalid;
-  wire o_axi_bready;
+  `HT_TOP_OUTPUTS(wire, o_)
 
   ht_top u_dut (
       .i_clk(clk),
@@ -131,11 +102,6 @@ module ht_top_reset_tb;
   integer errors;
   integer reads;
   reg accepted;
-
-  always begin
-    #0.870 clk = 1'b1;
-    #0.869 clk = 1'b0;
-  end
 
   task automatic fail(input [8*64-1:0] what);
     begin
