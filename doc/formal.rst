@@ -6,17 +6,22 @@ progress of the bus masters and of decoding, and checks the netlists of the bus 
 register slave for combinational paths. Each proof has its own harness in
 ``formal/``, which drives the inputs of the units under proof, states the
 environment as assumptions and checks the properties as immediate assertions
-with registered copies of the previous cycle. Every property also exists as a
-concurrent assertion at the end of the RTL module it concerns, or in the
-testbench protocol checker, so that it runs in Verilator in the normal tests.
-The exceptions, the read error flag and the lemmas of the progress proofs, are
-noted below.
+with registered copies of the previous cycle. The harnesses of one bus master
+take its instance, its memory model and the lemmas that tie their counters to
+the master's pointers from one include file (``fv_rdm_env.svh`` for the read
+master, ``fv_wrm_env.svh`` for the write master), so that a lemma proved in one
+harness is stated the same way where another assumes it. Every property also
+exists as a concurrent assertion at the end of the RTL module it concerns, or
+in the testbench protocol checker, so that it runs in Verilator in the normal
+tests. The exceptions, the read error flag and the lemmas and invariants that
+make the proofs inductive, are noted below.
 
 ``formal/run_formal.py`` writes the package copies, runs the checks two at a
-time and prints one line per check. Every check must end in PASS. A timeout,
-an error or a failed proof makes the target fail, unless the check is listed
-in ``dv/tests/known_issues.txt`` with its reason, in which case a failure is
-reported and the target still passes. Logs and counterexample traces are kept
+time and prints one line per check. ``--only`` followed by a regular
+expression runs the checks whose names match it, without the structural ones.
+Every check must end in PASS. A timeout, an error or a failed proof makes the
+target fail, unless the check is listed in ``dv/tests/known_issues.txt`` with
+its reason, in which case a failure is reported and the target still passes. Logs and counterexample traces are kept
 in ``build/formal``.
 
 Sizes
@@ -93,9 +98,9 @@ Checks
    * - ``rdm``
      - ``ht_bus_rdm``
      - full
-     - bmc
-     - 20
-     - pass
+     - prove, k-induction
+     - 2
+     - pass, given the read-master lemmas
    * - ``rdm.reach``
      - ``ht_bus_rdm``
      - full
@@ -104,9 +109,9 @@ Checks
      - pass
    * - ``wrm``
      - ``ht_bus_wrm``
-     - full
-     - bmc
-     - 14
+     - small
+     - prove, k-induction
+     - 2
      - pass
    * - ``rdm.queues``
      - ``ht_bus_rdm``
@@ -195,9 +200,9 @@ Checks
    * - ``order.gate``
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
-     - bmc
-     - 10
-     - pass
+     - prove, k-induction
+     - 2
+     - pass, given the lemmas of ``wrm``
    * - ``candidate.adaptive``
      - ``ht_search_seq``, adaptive list
      - small
@@ -261,19 +266,28 @@ Checks
      - pass, given ``decode64.step`` and ``decode64.info``
 
 A bounded check says that no trace from reset of at most that many cycles
-violates a property. ``regs``, ``retire``, ``wrm.gap``, ``wrm.record``, the
-read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed``
-and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base``,
-``decode.step`` and ``decode64.step`` are proved for every trace.
+violates a property. ``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``,
+the read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``,
+``rdm.owed`` and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``,
+``candidate.base``, ``decode.step`` and ``decode64.step`` are proved for every
+trace. ``rdm`` is proved for every trace given the read-master lemmas, and
+``order.gate`` given the write-master lemmas that ``wrm`` proves.
 ``decode.info`` and ``decode64.info`` are proved for every trace given the
 lemmas of the step check of their size, and ``decode.pass`` and
-``decode64.pass`` given the lemmas of both. The burst, order and
-error properties of the read and write masters remain bounded. They were also
-run in prove mode, with k-induction (yices) and with ``abc pdr``, with and
-without invariants that tie the harness counters to the burst and descriptor
-state, and no run finished in runs of up to 400 seconds. Every check has a
-limit of 240 seconds, except ``wrm.record`` and the other write-master bound
-checks (480) and ``decode.pass``, ``decode.reach`` and ``decode64.pass`` (600).
+``decode64.pass`` given the lemmas of both. ``order.records`` is the one
+bounded check. Its induction needs invariants that follow every result through
+the reorder store, the record in retirement, the output register of
+``ht_search_ret``, the record FIFO and the data register of the write master,
+and that tie the last record of each job to the last beat of a last burst. A
+single induction over such invariants gave no result with yices at length 2
+in 400 seconds, nor with bitwuzla at length 1 or 2 in 550 seconds. Split into
+groups, each proved in a cycle after all of them held, the groups of the job
+tables, the store and the positions of the records closed in 30 seconds to 4
+minutes, the group that compares every record on its way to the ring with its
+result gave no result in 550 seconds, and the group that ties last records to
+last bursts was not run to its end. The check stays bounded. Every check has a limit of 240 seconds, except ``wrm.record`` and
+the other write-master bound checks (480) and ``decode.pass``,
+``decode.reach`` and ``decode64.pass`` (600).
 Those three have taken up to two minutes alone and more than four beside the
 simulation builds of CI, so they have the longer limit and start first.
 
@@ -347,10 +361,29 @@ Read errors are checked on the first request after reset, of one or two CCEs
 from a 16-byte aligned base, in which one beat chosen in reset is answered
 with an error. Every chunk of the request must carry the error flag exactly
 when one of its bytes lies in that beat. ``rdm.reach`` shows a flagged chunk
-that spans two beats (cycle 13) and the last chunk of the request (cycle 19)
-within the depth of ``rdm``. This property has no assertion of its own in the
-RTL. In simulation it is checked through the records, by the top-level
-bus-error tests against the reference model.
+that spans two beats (cycle 13) and the last chunk of the request (cycle 19).
+This property has no assertion of its own in the RTL. In simulation it is
+checked through the records, by the top-level bus-error tests against the
+reference model.
+
+``rdm`` and ``wrm`` hold by induction of length 2. ``rdm`` assumes the
+read-master lemmas of the job bound (below), which give the burst checks a
+loaded descriptor with beats left whenever the address stage is busy. The limit
+of four bursts in flight is one of the queue lemmas, so ``rdm.queues`` proves
+it. For the read error ``rdm`` follows the first request through the request pipeline, the
+descriptor queue and the realigner, and ties the realigner's window position,
+chunk and CCE to the beats and chunks seen and its two error flags to the beat
+answered with the error. ``wrm`` asserts the write-master lemmas together with
+invariants that tie the burst decision to the ring position, the bursts in
+flight to the burst lengths taken at the address port and to a chain of write
+indices from ``RING_WR``, and the error flags of the bursts and of the pending
+last record to the errors of the open jobs. Its invariants have no assertion of
+their own in the RTL. ``wrm`` runs at the small package, where the ring holds
+at most 128 records and still wraps and crosses 4 KB lines. It runs on
+bitwuzla. With yices it did not finish in 240 seconds, and at induction length
+1 bitwuzla took 126 seconds alone. In the last run of ``make formal`` with 3
+jobs ``rdm`` took 15 seconds, ``wrm`` 47 and ``order.gate`` 1, against a limit
+of 240 seconds each, and the whole target took 3 minutes 23 seconds.
 
 Records
 -------
@@ -364,7 +397,11 @@ once, with any status the decoder reports, and the store is filled for later
 jobs while earlier records are still being written.
 
 Payloads and metrics are limited to their two low bits, which still gives
-equal and different payloads for the duplicate check. ``order.reach`` shows
+equal and different payloads for the duplicate check. The harness keeps the
+results and candidate counts of eight jobs. A run with room for four reached a
+result of a fifth job that had started while the first still had records to
+write (cycle 24), past the depth of ``order.records`` but in the way of a
+deeper run or an induction. ``order.reach`` shows
 that the depth of ``order.records`` is enough for the last record of a first
 job to be written (cycle 12) and that the last record of a second job is
 written by cycle 19.
@@ -374,8 +411,15 @@ candidate index next in job order, that it equals the result given for that
 candidate (a found result may leave as a duplicate with its own RNTI index and
 metric), that no job is done before all its records were written and that
 jobs are done in order. It assumes that a result is handed over only for the
-job that retirement is working on, and ``order.gate`` checks that assumption
-against the gate of ``ht_search_seq``.
+job that retirement is working on, and ``order.gate`` proves that assumption
+against the gate of ``ht_search_seq``. The proof holds by induction of length
+2 with invariants that give each busy table the job started on it, one job
+apart, the tag of retirement the parity of the job it works on, and
+``o_open`` exactly the states of retirement other than idle. The ring-position
+check of ``order.records`` is the one of ``wrm`` (``fv_wrm_ring.svh``). Every
+``order`` check assumes the write-master lemmas that ``wrm`` proves, which hold
+for any record stream and memory timing, so also for the records that
+retirement hands over.
 
 The gate compares a one-bit table tag, so it relies on a table not being
 refilled while its job is still retiring. ``ht_search_order`` keeps a table
@@ -490,10 +534,15 @@ the most the next response or chunk can still take, computed from the state of
 the master and of the memory. The invariants are proved first and then assumed.
 For the write master ``wrm.gap`` proves them together with its response bound,
 and ``wrm.record`` assumes them. A single induction over all of them took more
-than six minutes. For the read master ``rdm.queues`` proves those of the
-descriptor queue, the fetch pipeline and the memory counters, four more proofs
-those that tie the realigner's request to the beats owed and to the address
-stage, and ``rdm.gap`` assumes all of them.
+than six minutes. The lemmas that tie the counters to the pointers are those
+that ``wrm`` also proves, with a memory free in its timing. For the read master
+``rdm.queues`` proves those of the descriptor queue, the fetch pipeline and the
+memory counters, four more proofs those that tie the realigner's request to
+the beats owed and to the address stage, and ``rdm.gap`` assumes all of them.
+These five proofs run with a memory free in its timing, so that ``rdm`` can
+assume their lemmas too. The lemmas on the wait counters of the memory and the
+cache, which need the memory conditions above, are proved by ``rdm.gap``
+together with its bound.
 
 The read-master lemmas after those of the queues are single facts, listed
 below. The harness counts, for each descriptor slot, the beats that the address
@@ -581,10 +630,12 @@ induction length 1, and ``rdm.gap`` and ``rdm.gap_reach`` assume all of them.
 
 The read-master proofs run at full size, with eight descriptors, four bursts in
 flight, requests of up to 16 CCEs and 40-bit addresses. ``rdm.sum`` runs on
-boolector and the other proofs on bitwuzla. In the run of ``make formal`` with
-8 jobs ``rdm.beats`` took 16 seconds, ``rdm.slots`` 48, ``rdm.owed`` 83,
-``rdm.sum`` 10, ``rdm.queues`` 10 and ``rdm.gap`` 16, against a limit of 240
-seconds each. An earlier form of these lemmas summed the lengths of the later
+boolector, ``rdm`` on yices and the other proofs on bitwuzla. In the run of
+``make formal`` with
+3 jobs ``rdm.beats`` took 2 seconds, ``rdm.slots`` 6, ``rdm.owed`` 21,
+``rdm.sum`` 2, ``rdm.queues`` 3 and ``rdm.gap`` 3, against a limit of 240
+seconds each, and ``wrm.gap`` took 16 seconds and ``wrm.record`` 50 against
+480. An earlier form of these lemmas summed the lengths of the later
 loaded descriptors over a window that moves with the pointers. Its induction
 step did not finish in the 240 seconds, nor in 8 minutes alone. The slot counts
 make each step change one or two terms at known slots. Bitwuzla did not close

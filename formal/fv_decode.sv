@@ -55,6 +55,7 @@ module fv_decode
   logic upd_fork;
   logic [LIST-1:0][PM_W-1:0] upd_pen0;
   logic [LIST-1:0][PM_W-1:0] upd_pen1;
+  logic [LIST-1:0] upd_hard;
   logic [ROLE_W-1:0] upd_role;
   logic upd_info;
   logic [LIST-1:0][PM_W-1:0] pm;
@@ -114,6 +115,7 @@ module fv_decode
       .o_upd_fork      (upd_fork),
       .o_upd_pen0      (upd_pen0),
       .o_upd_pen1      (upd_pen1),
+      .o_upd_hard      (upd_hard),
       .o_upd_role      (upd_role),
       .o_upd_info      (upd_info),
       .i_pm            (pm),
@@ -151,6 +153,7 @@ module fv_decode
       .i_upd_fork  (upd_fork),
       .i_upd_pen0  (upd_pen0),
       .i_upd_pen1  (upd_pen1),
+      .i_upd_hard  (upd_hard),
       .i_upd_role  (upd_role),
       .i_upd_info  (upd_info),
       .i_live      (live),

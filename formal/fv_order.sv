@@ -30,32 +30,10 @@ module fv_order
     input logic       i_axi_bvalid
 );
 
-  localparam int JOB_W = 2;
-  localparam int CNT_W = 3;
+  // five jobs can be open between the decoder and the ring, so results of eight are kept
+  localparam int JOB_W = 3;
 
-  // first cycle in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  // ring registers, written before the first job
-  logic [AXI_ADDR_W-5:0] base_r;
-  logic [RING_IDX_W-1:0] size_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      base_r <= i_ring_base;
-      size_r <= i_ring_size;
-    end
-  end
-
-  always_comb begin
-    if (!i_rst_n) assume (i_ring_size != '0 && i_ring_size <= RING_IDX_W'(RING_SIZE_MAX));
-  end
+  `include "fv_wrm_env.svh"
 
   // job tables: filled in turn, busy until the last record of the job has retired
   logic [1:0] busy_r;
@@ -117,12 +95,6 @@ module fv_order
     end
   end
 
-  logic rec_valid;
-  logic rec_ready;
-  record_t rec;
-  logic rec_last;
-  job_stats_t rec_stats;
-
   ht_search_ret u_ret (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -147,91 +119,6 @@ module fv_order
       .o_rec_last    (rec_last),
       .o_rec_stats   (rec_stats)
   );
-
-  logic [RING_IDX_W-1:0] ring_wr;
-  logic job_done;
-  logic job_error;
-  job_stats_t job_stats;
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic bready;
-
-  ht_bus_wrm u_wrm (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rec_valid  (rec_valid),
-      .o_rec_ready  (rec_ready),
-      .i_rec        (rec),
-      .i_rec_last   (rec_last),
-      .i_rec_stats  (rec_stats),
-      .i_ring_base  (base_r),
-      .i_ring_size  (size_r),
-      .i_ring_clear (1'b0),
-      .o_ring_wr    (ring_wr),
-      .o_job_done   (job_done),
-      .o_job_error  (job_error),
-      .o_job_stats  (job_stats),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(i_axi_awready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (i_axi_wready),
-      .i_axi_bresp  (i_axi_bresp),
-      .i_axi_bvalid (i_axi_bvalid),
-      .o_axi_bready (bready)
-  );
-
-  // memory: a response only for a burst whose address and last beat were taken
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
-  logic [CNT_W-1:0] aw_count_r;
-  logic [CNT_W-1:0] wl_count_r;
-  logic [CNT_W-1:0] b_count_r;
-  logic [(1<<CNT_W)-1:0][AXI_LEN_W-1:0] len_r;
-
-  assign aw_fire = awvalid && i_axi_awready;
-  assign w_fire  = wvalid && i_axi_wready;
-  assign b_fire  = i_axi_bvalid && bready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_count_r <= '0;
-      wl_count_r <= '0;
-      b_count_r  <= '0;
-    end else begin
-      if (aw_fire) aw_count_r <= aw_count_r + 1'b1;
-      if (w_fire && wlast) wl_count_r <= wl_count_r + 1'b1;
-      if (b_fire) b_count_r <= b_count_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_fire) len_r[aw_count_r] <= awlen;
-  end
-
-  always_comb begin
-    if (i_rst_n && i_axi_bvalid) assume (b_count_r != aw_count_r && b_count_r != wl_count_r);
-  end
 
   // expected records: the result of each candidate, by job
   logic [JOB_W:0] started_jobs_r;
@@ -267,6 +154,25 @@ module fv_order
 `else
   always_comb begin
     if (i_rst_n && i_res_valid && ret_open) assert (res_job == ret_job_r);
+  end
+
+  // job tables against retirement, which make the gate check inductive
+  logic [JOB_W:0] ret_job;
+  logic [JOB_W:0] jobs_open;
+
+  assign ret_job   = ret_job_r + (JOB_W + 1)'(ret_tag != ret_tag_r);
+  assign jobs_open = started_jobs_r - ret_job;
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (ret_tag_r == ret_job_r[0] && ret_tag == ret_job[0] && fill_r == started_jobs_r[0]);
+      assert (jobs_open <= (JOB_W + 1)'(2));
+      assert (busy_r[ret_tag] == (jobs_open != '0) && busy_r[!ret_tag] == (jobs_open == 3'd2));
+      if (busy_r[ret_tag]) assert (table_job_r[ret_tag] == ret_job);
+      if (busy_r[!ret_tag]) assert (table_job_r[!ret_tag] == ret_job + 1'b1);
+      assert (ret_open == (u_ret.state_r != '0));
+      if (ret_open) assert (busy_r[ret_tag] && ret_tag == ret_tag_r);
+    end
   end
 `endif
 
@@ -310,6 +216,7 @@ module fv_order
     end
   end
 
+`ifdef FV_ONE_JOB_OPEN
   // every record leaves once, in job order, carrying its own result
   always_comb begin
     if (i_rst_n && wvalid) begin
@@ -342,22 +249,7 @@ module fv_order
     end
   end
 
-  // records placed at consecutive ring slots from the base
-  logic [RING_IDX_W-1:0] pos_r;
-  logic [  RING_IDX_W:0] pos_end;
-
-  assign pos_end = (RING_IDX_W + 1)'(pos_r) + (RING_IDX_W + 1)'(awlen) + 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pos_r <= '0;
-    else if (aw_fire) pos_r <= (pos_end == (RING_IDX_W + 1)'(size_r)) ? '0 : RING_IDX_W'(pos_end);
-  end
-
-  always_comb begin
-    if (i_rst_n && awvalid) begin
-      assert (pos_end <= (RING_IDX_W + 1)'(size_r));
-      assert (awaddr[AXI_ADDR_W-1:4] == base_r + (AXI_ADDR_W - 4)'(pos_r));
-    end
-  end
+  `include "fv_wrm_ring.svh"
+`endif
 
 endmodule

@@ -20,112 +20,10 @@ module fv_rdm
     input logic [3:0] i_err_beat
 );
 
-  localparam int READS_W = $clog2(READS_MAX) + 1;
-  localparam int BURST_IDX_W = $clog2(READS_MAX);
-
-  logic                   fetch_ready;
-  logic                   chunk_valid;
-  logic [    CHUNK_W-1:0] chunk_data;
-  logic [      CCE_W-1:0] chunk_cce;
-  logic [CHUNK_IDX_W-1:0] chunk_idx;
-  logic                   chunk_error;
-  logic [   AXI_ID_W-1:0] arid;
-  logic [ AXI_ADDR_W-1:0] araddr;
-  logic [  AXI_LEN_W-1:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic [            3:0] arcache;
-  logic [            2:0] arprot;
-  logic                   arvalid;
-  logic                   rready;
-
-  ht_bus_rdm u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_fetch_valid(i_fetch_valid),
-      .o_fetch_ready(fetch_ready),
-      .i_fetch_base (i_fetch_base),
-      .i_fetch_cce  (i_fetch_cce),
-      .i_fetch_count(i_fetch_count),
-      .o_chunk_valid(chunk_valid),
-      .i_chunk_ready(i_chunk_ready),
-      .o_chunk_data (chunk_data),
-      .o_chunk_cce  (chunk_cce),
-      .o_chunk_idx  (chunk_idx),
-      .o_chunk_error(chunk_error),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .o_axi_arcache(arcache),
-      .o_axi_arprot (arprot),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(i_axi_arready),
-      .i_axi_rdata  (i_axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast),
-      .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (rready)
-  );
-
-  // first cycle in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  // fetch requests as the search unit issues them
-  always_comb begin
-    if (i_fetch_valid)
-      assume (i_fetch_count != '0 && i_fetch_count <= FETCH_COUNT_W'(FETCH_CCES_MAX));
-  end
-
-  // memory: bursts answered in order, each with its own length, reset with the block
-  logic ar_fire;
-  logic r_fire;
-  logic [READS_W-1:0] reads_r;
-  logic [BURST_IDX_W:0] len_wr_r;
-  logic [BURST_IDX_W:0] len_rd_r;
-  logic [READS_MAX-1:0][AXI_LEN_W-1:0] len_r;
-  logic [AXI_LEN_W-1:0] beat_r;
-
-  assign ar_fire = arvalid && i_axi_arready;
-  assign r_fire  = i_axi_rvalid && rready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reads_r  <= '0;
-      len_wr_r <= '0;
-      len_rd_r <= '0;
-      beat_r   <= '0;
-    end else begin
-      reads_r <= reads_r + READS_W'(ar_fire) - READS_W'(r_fire && i_axi_rlast);
-      if (ar_fire) len_wr_r <= len_wr_r + 1'b1;
-      if (r_fire) begin
-        beat_r <= i_axi_rlast ? '0 : beat_r + 1'b1;
-        if (i_axi_rlast) len_rd_r <= len_rd_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_fire) len_r[len_wr_r[BURST_IDX_W-1:0]] <= arlen;
-  end
-
-  always_comb begin
-    if (i_rst_n && i_axi_rvalid) begin
-      assume (reads_r != '0);
-      assume (i_axi_rlast == (beat_r == len_r[len_rd_r[BURST_IDX_W-1:0]]));
-    end
-  end
+  `include "fv_rdm_env.svh"
 
   // previous cycle
   logic ar_wait_r;
-  logic r_wait_r;
   logic [AXI_ADDR_W+AXI_LEN_W+AXI_ID_W+3+2+4+3-1:0] ar_past_r;
   logic [AXI_DATA_W+2:0] r_past_r;
   logic [AXI_ADDR_W+AXI_LEN_W+AXI_ID_W+3+2+4+3-1:0] ar_now;
@@ -136,14 +34,13 @@ module fv_rdm
 
   always_ff @(posedge i_clk) begin
     ar_wait_r <= i_rst_n && arvalid && !i_axi_arready;
-    r_wait_r  <= i_rst_n && i_axi_rvalid && !rready;
     ar_past_r <= ar_now;
     r_past_r  <= r_now;
   end
 
-  // the memory holds its beat until taken
+  // the memory holds its beat unchanged until taken
   always_comb begin
-    if (i_rst_n && r_wait_r) assume (i_axi_rvalid && r_now == r_past_r);
+    if (i_rst_n && r_hold_r) assume (r_now == r_past_r);
   end
 
   // nothing is offered or accepted in reset
@@ -232,6 +129,96 @@ module fv_rdm
       assert (chunk_error == (chunk_start[11:4] <= 8'(err_beat_r) && 8'(err_beat_r) <= chunk_end[11:4]));
       cover (chunk_error && chunk_start[11:4] != chunk_end[11:4]);
       cover (!chunk_error && chunks_seen_r == first_chunks - 1'b1);
+    end
+  end
+
+  // first request through the pipeline, the descriptors and the realigner
+  logic [3:0] first_pipe_r;
+  logic first_desc_r;
+  logic first_done_r;
+  logic [CCE_W-1:0] rl_rel;
+  logic [CCE_W-1:0] out_rel;
+  logic [7:0] rl_chunks;
+  logic [3:0] p1_offset;
+  logic [3:0] p2_offset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_pipe_r <= '0;
+      first_desc_r <= 1'b0;
+      first_done_r <= 1'b0;
+    end else begin
+      first_pipe_r <= {first_pipe_r[2:0], fetch_fire && !first_taken_r};
+      if (first_pipe_r[3]) first_desc_r <= 1'b1;
+      if (first_desc_r && u_dut.rl_done) first_done_r <= 1'b1;
+    end
+  end
+
+  assign rl_rel = u_dut.rl_cce_r - first_cce_r;
+  assign out_rel = u_dut.out_cce_r - first_cce_r;
+  assign rl_chunks = 8'(7 * rl_rel) + 8'(u_dut.rl_chunk_r);
+  assign p1_offset = u_dut.p1_base_r[3:0] + u_dut.p1_cce_r[3:0];
+  assign p2_offset = u_dut.p2_base_r[3:0] + u_dut.p2_prod_r[3:0];
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (!first_taken_r)
+        assert (u_dut.reserved_r == '0 && first_pipe_r == '0 && !first_desc_r &&
+                beats_seen_r == '0 && chunks_seen_r == '0);
+      if (!first_desc_r)
+        assert (u_dut.desc_wr_ptr_r == '0 && u_dut.desc_ar_ptr_r == '0 &&
+                u_dut.desc_rl_ptr_r == '0 && !u_dut.ar_active_r && !u_dut.arvalid_r &&
+                u_dut.reads_r == '0 && !u_dut.out_valid_r && !first_done_r &&
+                beats_seen_r == '0 && chunks_seen_r == '0);
+      if (first_taken_r && !first_desc_r)
+        assert (first_pipe_r != '0 && (first_pipe_r & (first_pipe_r - 1'b1)) == '0);
+      if (first_pipe_r[0]) assert (!u_dut.p2_valid_r);
+      if (first_pipe_r[1:0] != '0) assert (!u_dut.p3_valid_r);
+      if (first_pipe_r[2:0] != '0) assert (!u_dut.p4_valid_r);
+      if (first_desc_r) assert (first_pipe_r == '0);
+      assert (first_taken_r || !first_desc_r);
+      assert (first_count_r != '0 && first_count_r <= FETCH_COUNT_W'(FIRST_CCES_MAX) ||
+              !first_taken_r);
+
+      if (first_pipe_r[0])
+        assert (u_dut.p1_valid_r && u_dut.p1_cce_r == first_cce_r &&
+                u_dut.p1_count_r == first_count_r && p1_offset == first_offset_r);
+      if (first_pipe_r[1])
+        assert (u_dut.p2_valid_r && u_dut.p2_cce_r == first_cce_r &&
+                u_dut.p2_count_r == first_count_r && p2_offset == first_offset_r &&
+                u_dut.p2_prod_r[3:0] == u_dut.p2_cce_r[3:0]);
+      if (first_pipe_r[2])
+        assert (u_dut.p3_valid_r && u_dut.p3_cce_r == first_cce_r &&
+                u_dut.p3_count_r == first_count_r && u_dut.p3_low_r[3:0] == first_offset_r);
+      if (first_pipe_r[3])
+        assert (u_dut.p4_valid_r && u_dut.p4_cce_r == first_cce_r &&
+                u_dut.p4_count_r == first_count_r && u_dut.p4_low_r[3:0] == first_offset_r);
+
+      if (first_desc_r && !first_done_r) begin
+        assert (u_dut.desc_rl_ptr_r == '0 && u_dut.desc_wr_ptr_r != '0);
+        assert (u_dut.desc_cce_r[0] == first_cce_r && u_dut.desc_count_r[0] == first_count_r &&
+                u_dut.desc_offset_r[0] == first_offset_r);
+        assert (8'(u_dut.desc_beats_r[0]) == first_beats);
+        if (!u_dut.rl_active_r) assert (beats_seen_r == '0 && chunks_seen_r == '0 && !chunk_valid);
+      end
+
+      if (first_desc_r && !first_done_r && u_dut.rl_active_r) begin
+        assert (rl_rel < CCE_W'(first_count_r) &&
+                u_dut.rl_cces_left_r == first_count_r - FETCH_COUNT_W'(rl_rel));
+        assert (u_dut.rl_chunk_r < 3'd7 && chunks_seen_r < first_chunks);
+        assert (beats_seen_r + 8'(u_dut.rl_beats_r) == first_beats);
+        assert (12'(first_offset_r) + 12'd81 * 12'(rl_rel) + 12'd12 * 12'(u_dut.rl_chunk_r) +
+                12'd32 == 12'(u_dut.rl_pos_r) + 12'd16 * 12'(beats_seen_r));
+        assert (chunks_seen_r + 8'(chunk_valid) == rl_chunks);
+        if (beats_seen_r != '0) assert (u_dut.err_new_r == (8'(err_beat_r) == beats_seen_r - 1'b1));
+        if (beats_seen_r > 8'd1)
+          assert (u_dut.err_old_r == (8'(err_beat_r) == beats_seen_r - 8'd2));
+      end
+
+      if (first_done_r && chunks_seen_r < first_chunks)
+        assert (chunk_valid && chunks_seen_r == first_chunks - 1'b1);
+      if (first_taken_r && chunk_valid && chunks_seen_r < first_chunks)
+        assert (u_dut.out_idx_r < 3'd7 && 8'(7 * out_rel) + 8'(u_dut.out_idx_r) == chunks_seen_r);
     end
   end
 

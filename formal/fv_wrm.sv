@@ -19,131 +19,12 @@ module fv_wrm
     input logic       i_axi_bvalid
 );
 
-  localparam int CNT_W = 3;
-  localparam int POS_W = RING_IDX_W + 1;
+  `include "fv_wrm_env.svh"
 
-  logic rec_ready;
-  logic [RING_IDX_W-1:0] ring_wr;
-  logic job_done;
-  logic job_error;
-  job_stats_t job_stats;
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic bready;
-
-  logic [AXI_ADDR_W-5:0] base_r;
-  logic [RING_IDX_W-1:0] size_r;
-
-  ht_bus_wrm u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rec_valid  (i_rec_valid),
-      .o_rec_ready  (rec_ready),
-      .i_rec        (i_rec),
-      .i_rec_last   (i_rec_last),
-      .i_rec_stats  (i_rec_stats),
-      .i_ring_base  (base_r),
-      .i_ring_size  (size_r),
-      .i_ring_clear (1'b0),
-      .o_ring_wr    (ring_wr),
-      .o_job_done   (job_done),
-      .o_job_error  (job_error),
-      .o_job_stats  (job_stats),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(i_axi_awready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (i_axi_wready),
-      .i_axi_bresp  (i_axi_bresp),
-      .i_axi_bvalid (i_axi_bvalid),
-      .o_axi_bready (bready)
-  );
-
-  // first cycle in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  // handshakes
-  logic rec_fire;
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
-
-  assign rec_fire = i_rec_valid && rec_ready;
-  assign aw_fire  = awvalid && i_axi_awready;
-  assign w_fire   = wvalid && i_axi_wready;
-  assign b_fire   = i_axi_bvalid && bready;
-
-  // bursts by number: addresses taken, data bursts ended, responses taken
-  logic [CNT_W-1:0] aw_count_r;
-  logic [CNT_W-1:0] wl_count_r;
-  logic [CNT_W-1:0] b_count_r;
-  logic [(1<<CNT_W)-1:0][AXI_LEN_W-1:0] len_r;
-  logic [AXI_LEN_W-1:0] w_beat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_count_r <= '0;
-      wl_count_r <= '0;
-      b_count_r  <= '0;
-      w_beat_r   <= '0;
-    end else begin
-      if (aw_fire) aw_count_r <= aw_count_r + 1'b1;
-      if (w_fire) begin
-        w_beat_r <= wlast ? '0 : w_beat_r + 1'b1;
-        if (wlast) wl_count_r <= wl_count_r + 1'b1;
-      end
-      if (b_fire) b_count_r <= b_count_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_fire) len_r[aw_count_r] <= awlen;
-  end
-
-  // ring registers, written before the first job
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      base_r <= i_ring_base;
-      size_r <= i_ring_size;
-    end
-  end
-
-  always_comb begin
-    if (!i_rst_n) assume (i_ring_size != '0 && i_ring_size <= RING_IDX_W'(RING_SIZE_MAX));
-  end
-
-  // memory: a response only for a burst whose address and last beat were taken
-  always_comb begin
-    if (i_rst_n && i_axi_bvalid) begin
-      assume (b_count_r != aw_count_r);
-      assume (b_count_r != wl_count_r);
-    end
-  end
+  assign rec_valid = i_rec_valid;
+  assign rec = i_rec;
+  assign rec_last = i_rec_last;
+  assign rec_stats = i_rec_stats;
 
   // previous cycle
   logic aw_wait_r;
@@ -193,23 +74,7 @@ module fv_wrm
     end
   end
 
-  // records placed one after another from the ring base, never past the ring end
-  logic [RING_IDX_W-1:0] pos_r;
-  logic [POS_W-1:0] pos_end;
-
-  assign pos_end = POS_W'(pos_r) + POS_W'(awlen) + 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pos_r <= '0;
-    else if (aw_fire) pos_r <= (pos_end == POS_W'(size_r)) ? '0 : RING_IDX_W'(pos_end);
-  end
-
-  always_comb begin
-    if (i_rst_n && awvalid) begin
-      assert (pos_end <= POS_W'(size_r));
-      assert (awaddr[AXI_ADDR_W-1:4] == base_r + (AXI_ADDR_W - 4)'(pos_r));
-    end
-  end
+  `include "fv_wrm_ring.svh"
 
   // the write index advances by every record answered, whatever the response
   logic [  RING_IDX_W:0] wr_sum;
@@ -266,6 +131,95 @@ module fv_wrm
     if (i_rst_n && job_done) begin
       assert (job_out_r != job_in_r);
       assert (job_error == (rec_err_r[job_out_r[0]] || b_err_acc_r));
+    end
+  end
+
+  // invariants of the address stage, the bursts in flight and the error flags of open jobs
+  localparam int LOW_W = RING_IDX_W;
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - 4;
+
+  logic [BURST_IDX_W-1:0] tail;
+  logic [CNT_W-1:0] taken_ahead;
+  logic [POS_W-1:0] ring_span;
+  logic [POS_W-1:0] wr_next;
+  logic [RING_IDX_W-1:0] wr_prev;
+  logic [BURST_IDX_W-1:0] burst_slot;
+  logic [BURST_PTR_W-1:0] lasts;
+  logic job_parity;
+  logic [1:0] jobs_open;
+
+  assign tail = u_wrm.burst_tail_r[BURST_IDX_W-1:0];
+  assign ring_span = {size_r, 1'b0};
+  assign jobs_open = u_wrm.stats_wr_ptr_r - u_wrm.stats_rd_ptr_r;
+
+  always_comb begin
+    taken_ahead = '0;
+    wr_next = '0;
+    wr_prev = ring_wr;
+    burst_slot = '0;
+    lasts = '0;
+    job_parity = 1'b0;
+    if (i_rst_n) begin
+      if (issued_r && u_wrm.fresh_r == 2'd3) assert (w_ptr_ahead < bursts);
+      if (issued_r && u_wrm.fresh_r == 2'd2 && w_ptr_ahead == bursts)
+        assert (u_wrm.wvalid_r && u_wrm.wlast_r);
+      if (u_wrm.fresh_r <= 2'd2)
+        assert (u_wrm.low_sum_r == {1'b0, base_r[LOW_W-1:0]} + {1'b0, u_wrm.pos_r});
+      if (u_wrm.fresh_r <= 2'd1)
+        assert (u_wrm.beat_addr_r == base_r + BEAT_ADDR_W'(u_wrm.pos_r) &&
+                {1'b0, u_wrm.beat_addr_r[7:0]} + 9'(u_wrm.limit_r) <= 9'd256);
+      assert (pos_r < size_r);
+      if (u_wrm.awvalid_r) begin
+        assert (u_wrm.awlen_r < AXI_LEN_W'(BURST_MAX) &&
+                {1'b0, u_wrm.awaddr_r[7:0]} + {1'b0, u_wrm.awlen_r} < 9'd256);
+        assert (u_wrm.awaddr_r == base_r + BEAT_ADDR_W'(pos_r) && pos_end <= POS_W'(size_r));
+        assert (u_wrm.pos_r == ((pos_end == POS_W'(size_r)) ? '0 : RING_IDX_W'(pos_end)));
+        assert (POS_W'(u_wrm.burst_len_r[tail-1'b1]) == POS_W'(awlen) + 1'b1);
+      end else begin
+        assert (u_wrm.pos_r == pos_r);
+      end
+
+      for (int k = 0; k < (1 << CNT_W); k++) begin
+        // a size cast of the int index keeps its sign, so the slot goes through an unsigned
+        // variable before it selects a burst
+        taken_ahead = CNT_W'(k) - b_count_r;
+        burst_slot  = BURST_IDX_W'(k);
+        if (taken_ahead < aw_count_r - b_count_r)
+          assert (BEATS_W'(len_r[k]) + 1'b1 == u_wrm.burst_len_r[burst_slot] &&
+                  len_r[k] < AXI_LEN_W'(BURST_MAX));
+      end
+
+      assert (u_wrm.idx_r == u_wrm.pos_r + (u_wrm.lap_r ? size_r : '0));
+      assert (POS_W'(ring_wr) < ring_span);
+      for (int k = 0; k < BURSTS; k++) begin
+        burst_slot = head + BURST_IDX_W'(k);
+        if (BURST_PTR_W'(k) < bursts) begin
+          assert (RING_IDX_W'(u_wrm.burst_len_r[burst_slot]) <= size_r);
+          wr_next = POS_W'(wr_prev) + POS_W'(u_wrm.burst_len_r[burst_slot]);
+          if (wr_next >= ring_span) wr_next -= ring_span;
+          assert (POS_W'(u_wrm.burst_wr_r[burst_slot]) == wr_next);
+          wr_prev = u_wrm.burst_wr_r[burst_slot];
+        end
+      end
+      assert (u_wrm.idx_r == wr_prev);
+
+      assert (u_wrm.err_acc_r == rec_err_acc_r);
+      assert (u_wrm.stats_wr_ptr_r == job_in_r);
+      assert (u_wrm.stats_rd_ptr_r == job_out_r + 2'(u_wrm.job_done_r));
+      if (u_wrm.last_pend_r) assert (u_wrm.pend_err_r == rec_err_r[!job_in_r[0]]);
+      for (int k = 0; k < BURSTS; k++) begin
+        burst_slot = head + BURST_IDX_W'(k);
+        if (BURST_PTR_W'(k) < bursts && u_wrm.burst_last_r[burst_slot]) begin
+          job_parity = u_wrm.stats_rd_ptr_r[0] ^ (lasts != '0);
+          assert (u_wrm.burst_err_r[burst_slot] == rec_err_r[job_parity]);
+          lasts += 1'b1;
+        end
+      end
+      assert (lasts + BURST_PTR_W'(u_wrm.last_pend_r) == BURST_PTR_W'(jobs_open) &&
+              jobs_open <= 2'd2);
+      if (u_wrm.job_done_r)
+        assert (!u_wrm.berr_acc_r);
+        else assert (u_wrm.berr_acc_r == b_err_acc_r);
     end
   end
 

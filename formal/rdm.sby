@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 reach
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 2
 reach: mode cover
 reach: depth 24
 timeout 240
@@ -13,10 +13,11 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang --top fv_rdm ht_pkg.sv ht_bus_rdm.sv fv_rdm.sv
+read_slang -D FV_QUEUES_PROVED -D FV_LEMMAS_PROVED --top fv_rdm ht_pkg.sv ht_bus_rdm.sv fv_rdm.sv
 prep -top fv_rdm
 
 [files]
 ht_pkg.sv $HT_FORMAL_PKG
 $HT_ROOT/rtl/ht_bus_rdm.sv
 $HT_ROOT/formal/fv_rdm.sv
+$HT_ROOT/formal/fv_rdm_env.svh

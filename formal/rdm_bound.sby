@@ -29,11 +29,11 @@ timeout 240
 sum: smtbmc boolector
 
 [script]
-queues: read_slang -D FV_QUEUES_ONLY --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
-beats: read_slang -D FV_QUEUES_PROVED -D FV_PROVE=STAGE_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
-slots: read_slang -D FV_QUEUES_PROVED -D FV_PROVE=SLOT_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
-owed: read_slang -D FV_QUEUES_PROVED -D FV_PROVE=OWED_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
-sum: read_slang -D FV_QUEUES_PROVED -D FV_PROVE=SUM_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
+queues: read_slang -D FV_ANY_TIMING -D FV_QUEUES_ONLY --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
+beats: read_slang -D FV_ANY_TIMING -D FV_QUEUES_PROVED -D FV_PROVE=STAGE_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
+slots: read_slang -D FV_ANY_TIMING -D FV_QUEUES_PROVED -D FV_PROVE=SLOT_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
+owed: read_slang -D FV_ANY_TIMING -D FV_QUEUES_PROVED -D FV_PROVE=OWED_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
+sum: read_slang -D FV_ANY_TIMING -D FV_QUEUES_PROVED -D FV_PROVE=SUM_LEMMAS --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
 gap: read_slang -D FV_QUEUES_PROVED -D FV_LEMMAS_PROVED -D FV_GAP --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
 reach: read_slang -D FV_QUEUES_PROVED -D FV_LEMMAS_PROVED --top fv_rdm_bound ht_pkg.sv ht_bus_rdm.sv fv_rdm_bound.sv
 prep -top fv_rdm_bound
@@ -42,3 +42,4 @@ prep -top fv_rdm_bound
 ht_pkg.sv $HT_FORMAL_PKG
 $HT_ROOT/rtl/ht_bus_rdm.sv
 $HT_ROOT/formal/fv_rdm_bound.sv
+$HT_ROOT/formal/fv_rdm_env.svh

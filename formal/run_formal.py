@@ -49,11 +49,11 @@ PROOFS = [
     ("wrm.record", "wrm_bound.sby", "record", "small"),
     ("rdm.queues", "rdm_bound.sby", "queues", "full"),
     ("regs", "regs.sby", None, "full"),
-    ("rdm", "rdm.sby", "bmc", "full"),
+    ("rdm", "rdm.sby", "prove", "full"),
     ("rdm.reach", "rdm.sby", "reach", "full"),
     ("rdm.gap", "rdm_bound.sby", "gap", "full"),
     ("rdm.gap_reach", "rdm_bound.sby", "reach", "full"),
-    ("wrm", "wrm.sby", None, "full"),
+    ("wrm", "wrm.sby", None, "small"),
     ("wrm.gap", "wrm_bound.sby", "gap", "small"),
     ("wrm.gap_reach", "wrm_bound.sby", "reach", "small"),
     ("order.gate", "order.sby", "gate", "small"),
@@ -174,6 +174,8 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", metavar="REGEX",
+                        help="run only the checks whose name matches, the structural ones excluded")
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve()
@@ -181,9 +183,16 @@ def main():
     for package in PACKAGES:
         make_package(build, package)
 
-    results = run_structure(build)
+    proofs = PROOFS
+    results = []
+    if args.only:
+        proofs = [p for p in PROOFS if re.search(args.only, p[0])]
+        if not proofs:
+            raise SystemExit(f"no check matches {args.only}")
+    else:
+        results = run_structure(build)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results += list(pool.map(lambda p: run_proof(build, p, args.timeout), PROOFS))
+        results += list(pool.map(lambda p: run_proof(build, p, args.timeout), proofs))
 
     listed = known_issues()
     failed = 0

@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 2
 timeout 240
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top fv_wrm ht_pkg.sv ht_bus_wrm.sv fv_wrm.sv
@@ -16,3 +16,5 @@ opt -fast
 ht_pkg.sv $HT_FORMAL_PKG
 $HT_ROOT/rtl/ht_bus_wrm.sv
 $HT_ROOT/formal/fv_wrm.sv
+$HT_ROOT/formal/fv_wrm_env.svh
+$HT_ROOT/formal/fv_wrm_ring.svh

@@ -27,3 +27,4 @@ opt -fast
 ht_pkg.sv $HT_FORMAL_PKG
 $HT_ROOT/rtl/ht_bus_wrm.sv
 $HT_ROOT/formal/fv_wrm_bound.sv
+$HT_ROOT/formal/fv_wrm_env.svh
