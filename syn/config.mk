@@ -13,20 +13,42 @@ export ADDER_MAP_FILE :=
 # the define selects the ICG cell inside the flow's OPENROAD_CLKGATE model
 export VERILOG_DEFINES = -D OPENROAD_CLKGATE
 HT_PKG ?= $(PROJECT_ROOT)/rtl/ht_pkg.sv
-export VERILOG_FILES = $(HT_PKG) \
-	$(addprefix $(PROJECT_ROOT)/,$(filter-out rtl/ht_pkg.sv,$(shell cat $(PROJECT_ROOT)/rtl/ht.f)))
+export VERILOG_FILES = $(HT_PKG) $(addprefix $(PROJECT_ROOT)/,$(filter-out rtl/ht_pkg.sv \
+	$(foreach block,$(HT_BLOCK_NAMES),rtl/$(block).sv),$(shell cat $(PROJECT_ROOT)/rtl/ht.f)))
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 # macros behind ht_ram_sp
+RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 	$(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
-	$(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+
+# Hard blocks of a parent, as the path and name of each abstract. The parent is read without the
+# source of its blocks, and slang takes each block from its slow-corner model. Read from source, a
+# black box got every parameter, localparam and genvar of the block, which hierarchy -check rejects.
+HT_BLOCKS ?=
+HT_BLOCK_NAMES = $(notdir $(HT_BLOCKS))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(HT_BLOCKS))
+export ADDITIONAL_LIBS = $(RAM_LIBS) $(addsuffix _WC.lib,$(HT_BLOCKS))
+export ADDITIONAL_GDS = $(addsuffix 6_final.gds,$(dir $(HT_BLOCKS)))
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _WC.lib,$(HT_BLOCKS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(HT_BLOCKS))
+
+# A block keeps to M5, the top layer of its power grid, and leaves M6 and M7 to its parent, whose
+# M6 stripes cross the block and reach its power pins. The ring of the parent's grid needs 2 um
+# between core and die.
+HT_BLOCK_UNIT ?= 0
+ifeq ($(HT_BLOCK_UNIT),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(strip $(HT_BLOCKS)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN = 2
+endif
+
 # a 5 um halo stopped ht_ccecache in macro placement (MPL-0006), because its 84 um tall
 # fakeram_256x128 then needs 94 um of a 92 um core; 2 um is also the halo of the PDN macro grid
 export MACRO_PLACE_HALO = 2 2
@@ -35,8 +57,24 @@ export GDS_ALLOW_EMPTY = fake.*
 # utilization and density are not what keeps the router busy. Its first pass on ht_pmsort left
 # 5,108 violations at 30 percent and 0.45 and 6,385 at 50 percent and 0.60, nearly all
 # end-of-line and spacing on M2 and M3, with every pin reached, so the lower values stay.
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION_BASE = 30
 export PLACE_DENSITY = 0.45
+
+# die for the port bits
+# place_pins puts one pin on every second M4 or M5 track of the die edge, about 10 pins per
+# micron of perimeter. After synthesis pnr/pin_die.tcl counts the port bits, and when the
+# utilization die has fewer places than the bits plus 20 percent, it writes a larger square
+# die to pin_die.mk in the build folder, so the utilization drops. The spare places let the
+# pin placer keep a pin on the part of the edge nearest its cells.
+export PIN_SPARE = 20
+export PIN_DIE_FILE = $(WORK_HOME)/pin_die.mk
+-include $(PIN_DIE_FILE)
+ifeq ($(PIN_DIE_AREA),)
+export CORE_UTILIZATION = $(CORE_UTILIZATION_BASE)
+else
+export DIE_AREA = $(PIN_DIE_AREA)
+export CORE_AREA = $(PIN_CORE_AREA)
+endif
 
 # hold is repaired to 50 ps. With no margin ht_bus met hold after global route and then missed it
 # by up to 25.5 ps at the fakeram data pins (library hold 50 ps) with extracted parasitics.

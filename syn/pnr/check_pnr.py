@@ -85,6 +85,38 @@ def package_size(work, design):
     return f"{work.name[len(prefix):]} ({sizes})"
 
 
+def check_block(work):
+    # a hard block of a parent must have passed its own check, and its abstract must come from
+    # its final layout
+    designs = sorted(path.name for path in (work / "results/asap7").glob("*"))
+    if len(designs) != 1:
+        raise ReportError(f"block folder {work} holds {len(designs)} designs")
+    design = designs[0]
+    failures = []
+    verdict_path = work / "pnr_check.txt"
+    if not verdict_path.is_file():
+        failures.append(f"block {design} has no check report {verdict_path}")
+    elif verdict_path.read_text().split()[-1:] != ["PASS"]:
+        failures.append(f"block {design} did not pass its own check")
+    stage_path = work / "abstract_stage.txt"
+    if not stage_path.is_file():
+        raise ReportError(f"missing report {stage_path}")
+    stage = stage_path.read_text().strip()
+    if stage != "6_final":
+        failures.append(f"abstract of block {design} written from {stage}, not 6_final")
+    results = work / "results/asap7" / design / "base"
+    for name in (f"{design}.lef", f"{design}_WC.lib", f"{design}_BC.lib"):
+        if not (results / name).is_file():
+            raise ReportError(f"missing abstract {results / name}")
+
+    # the parent's power stripes and wires cross a block on M6 and M7
+    layers = set(re.findall(r"^\s*LAYER M(\d+)\s*;", (results / f"{design}.lef").read_text(), re.M))
+    above = sorted(f"M{layer}" for layer in layers if int(layer) > 5)
+    if above:
+        failures.append(f"abstract of block {design} occupies {', '.join(above)}")
+    return failures
+
+
 def check(work, design):
     logs = work / "logs/asap7" / design / "base"
     reports = work / "reports/asap7" / design / "base"
@@ -128,6 +160,12 @@ def check(work, design):
         if value < 0 or failing:
             failures.append(f"{check_type} slack {value} ps at {corner}, "
                             f"{failing} failing endpoints")
+
+    # a parent lists the work folders of its blocks
+    blocks_path = work / "blocks.txt"
+    if blocks_path.is_file():
+        for line in blocks_path.read_text().splitlines():
+            failures += check_block(Path(line))
 
     figures = {
         "size": package_size(work, design),
