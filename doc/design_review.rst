@@ -87,8 +87,8 @@ Plan review
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
      - clock missed
-     - All-pairs rank network in three stages: metric update, 120 parallel
-       compares, win count and placement.
+     - Rank network in three stages: metric update, parallel compares of the
+       children (112 of the 120 pairs, see row 14), win count and placement.
      - ``unit.pmsort``, ``make synth``
    * - 9
      - A table bank with 96 CRC generator rows exceeded the 4,096-bit limit of
@@ -147,8 +147,16 @@ Second review
      - The pruned sort assumed sorted parents, but frozen leaves change metrics
        without a sort, so three children could claim one slot.
      - wrong result
-     - Every pair of the 16 children is compared at every fork.
-     - ``unit.pmsort`` (paths 10 and 12, frozen leaf adding 20, fork on 5)
+     - Children of different lanes are always compared, 112 pairs. The two
+       children of one lane share its metric, and their order comes from the
+       lane's hard decision sent with the fork: the sign of the leaf LLR, the
+       smaller sum of a repetition node (both of its children pay), or the
+       keeping child of a rate-1 or SPC fork. Two saturated children tie and
+       go by index.
+     - ``unit.pmsort`` (paths 10 and 12, frozen leaf adding 20, fork on 5;
+       equal, saturated and random penalties), the check of the hard decisions
+       in every top-level test, and a one-off k-induction proof that the
+       selection equals that of all 120 compares
    * - 15
      - Job words that software did not rewrite came from an older job in the
        same slot or from uninitialized RAM.
@@ -311,9 +319,14 @@ simulation was run for this review.
        pass that reaches its end not found ahead of a list-8 rerun, which
        ends on the line or reaches its end within it, and checks that only
        the rerun counts in ``STAT_ABORTS`` and ``STAT_DEPTH``.
+       ``rerun_last`` takes such a list-2 pass, at level 1 under a list-2
+       line whose rerun test it passes and at level 16 (repetition) under
+       the open word, and a list-8 rerun that crosses at its last check,
+       where M rises in the last SPC node, on AWGN alone.
        ``line_least`` takes a shortened code whose last check finds the
        smallest metric off lane 0, with a few channel LLRs turned against
-       their sign, and checks that the line is judged on the smallest metric.
+       their sign, and ``line_least_noise`` one on AWGN alone, and both check
+       that the line is judged on the smallest metric.
    * - 24
      - The new word format reinterprets every line word that the tests and the
        register header write. ``node_mix`` writes offset 24 and slope 288 at

@@ -44,8 +44,9 @@ The known issues at the end list what is still missed.
   and repetition nodes up to 64 are decoded from penalty sums, rate-1 and SPC
   nodes up to 16 by forks on their least reliable bits, with the information
   bits of a node sent to the CRC checks at up to 16 a cycle.
-- Sort of the best 8 of 16 children by an all-pairs rank network in three
-  stages, distributed CRC checks with a 4-bit RNTI mask per path, where a failed
+- Sort of the best 8 of 16 children by a rank network in three stages that
+  compares the 112 pairs of children of different paths and orders the two
+  children of one path by its hard decision, distributed CRC checks with a 4-bit RNTI mask per path, where a failed
   path stays in the list so that the CRC keeps its power to detect noise, and an
   abort when every path has failed.
 - A detection margin: a path that passes the CRC is reported only within 31 of
@@ -61,8 +62,10 @@ The known issues at the end list what is still missed.
 - Window order for cache reuse, in-order retirement through a reorder store and
   duplicate suppression across overlapping candidates. A job table stays with
   its job until the job's last record has retired.
-- Clock gates on path lanes, PE groups, LLR banks, table banks, job tables and
-  unit datapaths, driven one cycle ahead of use. Job statistics count passes,
+- Clock gates on path lanes, PE groups, 16-entry slices of the LLR banks, the
+  parts of each table bank, the load cycles of the node decoder, the CRC batch
+  stages, job tables and unit datapaths, driven one cycle ahead of use. A lane
+  is clocked only while it holds a path or at the fork that gives it one. Job statistics count passes,
   reruns, aborts and the depth at abort.
 
 The default line words keep the DCIs of each level from 2 dB above its 1% BLER
@@ -101,8 +104,8 @@ targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage and
 mutants side by side. Each stage writes its log to `build/ci`, and the logs are
 printed at the end. The last run on a clean clone with an empty `HOME`, held to
-4 of the machine's 8 cores (`taskset -c 4-7 .ci/run`) beside a layout, took
-1,814 seconds. The longest stage is the mutants, three of which hang their
+5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout, took
+2,528 seconds. The longest stage is the mutants, three of which hang their
 test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
@@ -116,9 +119,10 @@ test until the testbench's cycle watchdog ends it.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
-| `make gates` | the `ht_bus` ports of one top-level test replayed on the netlist of the laid-out unit in Icarus, from X and from a random flop state, outside CI |
+| `make gates` | the `ht_bus` ports of one top-level test replayed in Icarus on the netlist of `make synth TOP=ht_bus`, which `make pnr` synthesizes the same way, from X and from a random flop state, outside CI |
 | `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
+| `make gate-use` | the clock edges that every clock gate lets through over one top-level test (`GATE_USE_TEST`, default `target36`), and those in which one of its flops takes a new value, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
 
@@ -132,7 +136,9 @@ build swaps `ht_top` for the netlist with the define `HT_NETLIST`. The reset
 check from X runs in Icarus on the netlist of the flow with the Verilog models
 of the ASAP7 cells, because Verilator has no X state. On the full netlist the
 flattening needs about 10 GB of memory and the Verilator build about 11 GB, and
-a run from a clean build directory took about 33 minutes on 2 cores.
+the last run from a clean build directory took 37 minutes with 4 compile jobs.
+`GATES_TOP_TESTS` holds `smoke` alone, which finds DCIs at two payload sizes
+(A = 40 at level 2 and A = 70 at level 8) among candidates of A = 20 to 70.
 
 ## Layout
 
@@ -153,33 +159,66 @@ N from 128 up to NMAX. `make test` runs both units at the small size as well
 (`unit.frozen_small`, `unit.ratercv_small`), and no top-level test runs at a
 reduced size. `ht_sclcore` is laid out unit by unit: `ht_scllane` (at the
 reduced size), `ht_sclpay`, `ht_sclrank`, `ht_sclseq` and `ht_sclline` are units
-of their own, and `ht_sclnode` (with its eight `ht_sclrank`) and `ht_sclcore`
-with `ht_sclpath` hold them, so they need their children laid out as blocks,
-which `make pnr` does not do (see Known issues).
+of their own, and `ht_sclnode` and `ht_sclcore` are parents that hold them as
+hard blocks.
+
+`make pnr PNR_TOP=ht_sclnode` first runs `make pnr` on each child
+(`ht_sclrank`) in the child's own build folder, at the parent's size, and
+writes the child's abstract from its final layout with the flow's
+`generate_abstract`: a LEF view of its pins and occupied layers, a Liberty
+timing model at each corner and the number of flops on its clock port, which
+`make synth` adds to the clock gate that drives the block. The parent is read
+without the children's source, so the slang front end takes each child from its
+slow-corner model as a black box, and the macro placer places the blocks in the
+parent's floorplan. A unit that is a block is routed on M2 to M5 under the
+flow's block power grid, whose pins are on M5, and a parent's grid adds a core
+ring (2 µm core margin) and M6 stripes that cross the blocks and reach their
+power pins. `ht_sclcore` takes `ht_scllane`, `ht_sclpay`, `ht_sclseq`,
+`ht_sclline` and the eight `ht_sclrank` as blocks and keeps the logic of
+`ht_sclnode` itself, because a block holds no blocks. The check of a parent
+fails unless every block passed its own check, its abstract was written from
+`6_final`, and the abstract occupies no layer above M5. `BLOCK_STAGE=3_place`
+takes each block only to that stage for a trial of the parent, which its check
+then fails, and `FLAT=1` synthesizes a parent whole in
+`build/syn_<unit>[_<size>]_flat`.
+
+Every die is square. Its size comes from a utilization of 30%
+(`CORE_UTILIZATION_BASE` in `syn/config.mk`) unless the unit's ports need a
+longer edge. The pin placer puts one pin on every second M4 track of the left
+and right edges and every second M5 track of the top and bottom edges, both at
+a 48 nm pitch, which is about 10.4 pins per micron of perimeter. After synthesis
+`make pnr` runs `syn/pnr/pin_die.tcl`, which counts the port bits and the cell
+and macro area of the netlist. When the utilization die has fewer places than
+the port bits plus 20%, the script writes a larger square die to `pin_die.mk` in
+the unit's build folder, and the utilization drops. The spare places let the pin
+placer put each pin on the part of the edge nearest its cells. Of the units in
+the table only `ht_scllane` needs the larger die (5,399 port bits, a 158 µm
+die). Every other unit has at least three times the places its port bits need,
+so its die is the one of its earlier layout.
 
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
 `PNR_SIZE=reduced` where the size says so) for the others. The utilization is
 that of the placed core. Each layout ran with 4 threads beside at most one other
-layout, except `ht_crcsel`, which ran alone with 7, and the small units, which
-ran with 2.
+layout, except `ht_crcsel`, which ran alone with 7, the small units, which
+ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `ht_bus` | full | 28,886 | 4,211 / 351 µm² | 32% | +357.7 / +509.6 ps | +78.1 / +22.5 ps | 5,479, 478, 155, 11, 0 | passed | `make pnr` |
-| `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_pmsort` |
+| `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, with the hold margin, on the RTL with all 120 compares (12,872 cells at synthesis with the sibling order) | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 9,083 | 1,220 / 1,405 µm² | 31% | +422.8 / +819.5 ps | +100.1 / +48.5 ps | 1,594, 184, 76, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
-| `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed | `make pnr PNR_TOP=ht_crcsel` |
-| `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small, 50,000 at full size) | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
-| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced, 91,191 at full size) | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
-| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | | | | | | failed at pin placement: 5,399 pins, 3,972 places on the 387 µm die perimeter (PPL-0024) | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
+| `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (40,449 cells at synthesis after) | `make pnr PNR_TOP=ht_crcsel` |
+| `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small) before the finer clock gates, 46,764 at full size after them | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
+| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced) before the finer clock gates, 85,087 at full size after them | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
+| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was cut off in detailed routing at the end of its session | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 | | | | | | not run | `make pnr PNR_TOP=ht_sclpay` |
-| `ht_sclrank` (8 in `ht_sclnode`) | full (no PE or NMAX) | 4,310 | 546 µm² / none | 30% | +36.7 / +663.5 ps | +117.1 / +57.4 ps | 1,542, 280, 271, 3, 0 | passed | `make pnr PNR_TOP=ht_sclrank` |
-| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,238 | 520 µm² / none | 31% | +272.2 / +503.1 ps | +102.6 / +50.7 ps | 1,153, 102, 52, 0 | passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
-| `ht_sclline` | full | 4,002 | 501 µm² / none | 32% | +280.8 / +640.8 ps | +94.9 / +49.0 ps | 620, 60, 38, 0 | passed | `make pnr PNR_TOP=ht_sclline` |
-| `ht_sclnode` with its ranks | full | 55,216 flat | | | | | | not run, needs its ranks as blocks | |
-| `ht_sclcore` with `ht_sclpath` | reduced (PE 16, NMAX 256) | 260,682 flat | | | | | | not run, needs its units as blocks | |
+| `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 4,313 | 547 µm² / none | 31% | +45.4 / +666.0 ps | +117.3 / +57.6 ps | 1,696, 339, 227, 6, 0 | passed as a block (M2 to M5), first run 4,310 cells with routing up to M7 | `make pnr PNR_TOP=ht_sclrank` |
+| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,238 | 520 µm² / none | 31% | +272.2 / +503.1 ps | +102.6 / +50.7 ps | 1,153, 102, 52, 0 | passed with routing up to M7, not laid out again as a block (M2 to M5) | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
+| `ht_sclline` | full | 4,002 | 501 µm² / none | 32% | +280.8 / +640.8 ps | +94.9 / +49.0 ps | 620, 60, 38, 0 | passed with routing up to M7, not laid out again as a block (M2 to M5) | `make pnr PNR_TOP=ht_sclline` |
+| `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,350 / 16,180 µm² before placement | | | | | synthesis (+141.4 ps before placement), floorplan, macro placement, power grid and pin placement passed; the first full run was stopped in global placement at the end of its time | `make pnr PNR_TOP=ht_sclnode` |
+| `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (260,682 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
 The router converges on its own. Its violations are end-of-line keep-out,
 shorts and end-of-line and metal spacing, nearly all on M2 and M3 (in the first
@@ -230,8 +269,8 @@ build (`default.*`) and on the build without cache and adaptive list
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| cycles of the 36-candidate job, default / base build | at most 22,000 | 8,858 / 8,063 | `make test` (`target36`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 17.95% / 18.62% | `make test` (`enable_fraction`) |
+| cycles of the 36-candidate job, default / base build | at most 22,000 | 8,857 / 8,059 | `make test` (`target36`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.17% / 14.55% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
 | mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
@@ -245,19 +284,19 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 96.0%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 32 of 32 passed in the last run (18 proofs, 4 bounded checks, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 49 to 126 s of its 600 s limit in the last three runs | `make formal` |
-| mutants killed or proved equivalent | every row but at most two waivers | 39 rows: 30 killed (M27 by an eqy search), 7 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
-| cells, full design before placement | | 808,714 | `make synth` |
-| flip-flops / clock gates / flops behind the gates | | 84,242 / 237 / 72,106, equal to their `FLOPS` values | `make synth` |
-| cell area / macro area | | 101,797 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +387 / +884 / +845 ps, no failing endpoint | `make synth` |
-| worst setup slack of the units that the metric line changed, alone, register to register / from inputs / to outputs: `ht_sclline` (3,969 cells), `ht_sclsum` (9,272), `ht_ratercv` (91,191) | no negative slack | +661 / +241 / +552 ps; +767 / +316 / +1,119 ps; +987 / +691 / +831 ps | `make synth TOP=...` |
-| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes | `make gates-top` |
-| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met | `make gates-top` |
-| `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the synthesized netlist of the passed `make pnr` run | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
-| power of the full design before placement over the 36-candidate job (28,424 cycles), slow / fast corner | reported, not targeted | 20.00 / 27.27 mW | `make power` |
-| energy of that job, slow / fast corner | reported, not targeted | 988.8 / 1,347.8 nJ | `make power` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 95.5%, every cover point hit | `make coverage` |
+| formal checks | every check passes | 32 of 32 passed in the last run (21 proofs, 1 bounded check, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 133 s of its 600 s limit | `make formal` |
+| mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
+| cells, full design before placement | | 806,293 | `make synth` |
+| flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040, equal to their `FLOPS` values | `make synth` |
+| cell area / macro area | | 101,690 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
+| worst setup slack of the units that the sibling order and the finer clock gates changed, alone, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (40,449), `ht_frozen` (46,764), `ht_ratercv` (85,087), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +718 / +340 / +1,111 ps; +960 / +127 / +127 ps; +967 / +672 / +806 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
+| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
+| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (86 s of simulation) | `make gates-top` |
+| `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the netlist of `make synth TOP=ht_bus` (28,189 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
+| power of the full design before placement over the 36-candidate job (8,858 cycles), slow / fast corner | reported, not targeted | 21.26 / 29.38 mW | `make power` |
+| energy of that job, slow / fast corner | reported, not targeted | 327.5 / 452.5 nJ | `make power` |
 
 The layout figures of `make pnr` are in the table of the Layout section.
 
@@ -269,23 +308,21 @@ which replays every candidate word on check-point traces of the model taken
 with open lines.
 
 The full-design figures of `make synth`, `make gates-top` and `make power` come
-from the RTL just before the metric line changed to frozen-leaf magnitudes
-(the retirement compare table already at 48 rows). The power activity is that
-of the 36-candidate job under that RTL, whose default words never ended a pass
-(28,424 cycles). The change adds 228 flops (14 of them gated), counted from a
-Yosys elaboration of the two versions, and the split of `ht_sclcore` into units
-adds 63 select flops, counted the same way at full size. The enable fraction
-counts 85,317 flops: the 85,026 of the synthesis before the compare table was
-cut to 48 rows plus those 228 and 63, so the 784 flops removed from the table are
-counted as ungated flops that are always enabled. The three units that the
-metric line changed were synthesized alone after the change and meet the clock.
+from the RTL after the metric-line change and the split of `ht_sclcore`, but
+before the sibling order of `ht_pmsort` and the finer clock gates. Those two
+changes add 16 flops (the hard decisions sent to the sorter, counted from the
+RTL) and 71 clock gates, and the units they change were synthesized alone
+afterwards (row above). The enable fraction counts 84,324 flops, the 84,308 of
+`make synth` and those 16. A full synthesis took 84 minutes here at 3.8 GB,
+`make gates-top` 37 minutes at 11.1 GB and `make power` 11 minutes at 3.8 GB.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The
 activity is a SAIF of the RTL simulation from the doorbell to the end of the
 job, mapped onto the netlist by register name. It sets the clock pins of all
-84,242 flops and the outputs of 84,193 of them, and OpenSTA propagates the
-rest.
+84,308 flops and the outputs of 84,259 of them, and OpenSTA propagates the
+rest. Under the synthesized RTL 17.06% of the flops are clocked in a mean cycle
+of that job, so the figures do not yet show the finer clock gates.
 
 ## Known issues
 
@@ -296,17 +333,14 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` has not been run at its reduced size, `ht_sclpay` has not been run, `ht_scllane` failed its first run at pin placement (below), `ht_bus` has not been run again after the change below, and `ht_ratercv` and the parents of the core have the issues below |
-| No test has a list-8 rerun that crosses its line at its last check after a list-2 pass that reached its end not found, and `line_least` reaches a smallest metric off lane 0 at the last check only with channel LLRs turned against their sign | `margin_rerun` checks the statistics after such a list-2 pass with a rerun that reaches its end at R = 256 M and one that ends on the line at its first information bit, and in the model runs that chose it the smallest metric never rose in the last node of such a rerun (0 of 16); `line_last` crosses at the last check only after a list-2 CRC abort; with AWGN alone no model pass of about 3,900 on shortened codes ended with the smallest metric off lane 0, because the shortened positions keep every LLR of the last node positive |
-| The `ht_bus` layout and its `make gates` replay ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | they have not been run again since; the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
-| The wrap of the ring indices at the largest ring (32,768 records) is checked only by `ring_wrap_max`, which is not in `dv/tests/testlist.txt` and is run by hand (70 to 86 s) | the indices reach their wrap only through records, and the register port paces a job at about 7.7 cycles a record, so the test needs over 500,000 cycles |
-| The ready-ahead host (`+HOST_AHEAD`) runs in the register and bus tests only; the decoding and system tests keep the host that raises its ready after the handshake | not extended to them |
-| `ht_pmsort` compares all 120 pairs of the 16 children at every fork, where the requirements name a pruned sorting network | frozen leaves change the metrics between forks without a sort, so the parents are not in order at a fork, and the pruned network that assumed sorted parents let three children claim one slot (`doc/design_review.rst`, row 14); a pruning that holds without sorted parents has not been designed |
-| Clock enables are coarser than the plan: path lanes are enabled by list size, not by live paths, and the four PE groups are enabled for the whole pass, not by node size (`doc/search.rst`) | the enable fraction over the 36-candidate job meets its target with these enables; per-step PE group enables and live-path lane enables have not been built |
-| `ht_sclnode` and the top of the core (`ht_sclcore` with `ht_sclpath`) cannot be laid out here: each holds units that would have to be laid out as blocks, and `make pnr` lays out flat netlists only | `make synth` cannot take a parent with its children as black boxes (the slang front end writes parameter lists on the black-box instances, OpenSTA rejects them, and the black boxes have no LEF or Liberty); from a Yosys mapping, `ht_sclnode` without its ranks is about 21,700 cells and the core's own logic about 13,300 at the reduced size, so both would fit as units once the flow takes blocks |
-| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its first `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` stopped at pin placement: its 5,399 port bits need a die perimeter of about 518 µm, and the die that `CORE_UTILIZATION = 30` gives it has 387 µm (3,972 pin places) | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows; `syn/config.mk` sizes every die from utilization only, and a die sized for the port count has not been added |
-| The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays; the same path missed by 86.1 ps before the split; at full size it has not been synthesized since the split |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, three of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen`, `ht_ratercv` and `ht_sclpay` have not been run, `ht_scllane` has the issue below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
+| The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
+| The `ht_pmsort` and `ht_crcsel` layouts ran on the RTL before the sibling order of the sorter and the clock gates of the CRC batch stages | not run again since; both units were synthesized alone after the change and meet the clock (Measured results) |
+| Below PE 32 (the reduced sizes), the hard decision of a repetition node is compared after the running-sum add in the same register stage, and the reduced-size timing of that path has not been checked | at full size a repetition node is summed in one chunk and the compare takes the two sums alone; the full-size units meet the clock |
+| `ht_sclnode` and `ht_sclcore` have not been laid out in full | the block flow has run `ht_sclnode` through pin placement on the final layout of `ht_sclrank`, and `ht_sclcore` through floorplan on abstracts of its blocks from `2_floorplan`, both on the RTL before the finer clock gates; every block must first pass `make pnr` with the block settings (routing on M2 to M5), and `ht_sclseq`, `ht_sclline`, `ht_sclpay` and `ht_scllane` have not |
+| A parent's die is sized from 30% utilization with its blocks counted at their full area, so `ht_sclnode` gets a 252 µm die in which its standard cells take about 5% of the free area, and `ht_sclcore` a 609 µm die | a block's own die already holds its whitespace at 30%; a denser parent has not been tried |
+| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
+| The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays, the same path missed by 86.1 ps before the split, and the full design at full size meets the clock in `make synth` (+444 ps) |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
-| The formal job bound is proved share by share at reduced sizes, and the burst and order properties of the masters are checked to a bounded depth | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; k-induction and PDR did not finish for the burst and order properties (`doc/formal.rst`) |
-| The full-design figures of `make synth`, `make gates-top` and `make power`, and the flop count of the enable fraction, come from the RTL before the metric-line change and before the split of `ht_sclcore` into units | a full synthesis takes about 80 minutes here and needs about 11 GB, so it cannot run beside a layout, and it has not been run since; the three units that the metric line changed were synthesized alone and meet the clock; the later changes of `ht_frozen` and `ht_ratercv` for reduced sizes were proved equal to the RTL before them at full size with Yosys and ABC, and the split of `ht_sclcore` was proved equal module by module (`ht_sclpath` at full and reduced size, `ht_sclnode`) with Yosys `equiv_simple` from one-off scripts that are not in the repository |
-| The magnitude gate of `ht_sclrank` (`mag_r`), moved there from `ht_sclnode` by the split, has no mutant row | M40 covers the same condition on the hard decisions only |
+| The formal job bound is proved share by share at reduced sizes, and the record order through retirement and the write master (`order.records`) is checked only to a depth of 16 cycles | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters and the result gate are proved by induction, and an induction of `order.records` needs invariants over the reorder store, retirement and the record FIFO, one of which gave no result in 550 s (`doc/formal.rst`) |
+| The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort` and the finer clock gates, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 16 flops of the hard decisions to the count of `make synth` |
