@@ -95,9 +95,10 @@ placed. No update may arrive in cycles t + 1 and t + 2. An update in cycle t + 3
 already sees the new metrics, although the core waits for the answer of
 ``ht_crcsel`` in the next cycle.
 
-Only one 16-bit compare lies in any stage. A unit synthesis with Yosys and
-OpenSTA on the ASAP7 slow-corner libraries, without placement or wires, gives
-about 1.12 ns for the count and place stage against the 1.74 ns clock period.
+Only one 16-bit compare lies in any stage. The unit synthesis of
+``make synth TOP=ht_pmsort`` (Yosys and OpenSTA on the ASAP7 slow-corner
+libraries, without placement or wires) leaves a worst register-to-register
+setup slack of +762 ps at the 1,739 ps clock period.
 
 CRC check
 ---------
@@ -188,8 +189,10 @@ interleaver of TS 38.212 clause 5.3.1.1 places every CRC bit after the payload
 bits it checks. A payload bit later in the batch therefore never changes the
 syndrome bit of an earlier CRC bit. An assertion checks this property on every
 batch. No fork, no second batch and no ``i_end`` may arrive before the answer.
-The registers of cycles t and t + 1 (389 and 981 flops) sit behind one clock gate
-each and are clocked only in the cycle that loads them.
+The registers of cycles t and t + 1 sit behind one clock gate each and are
+clocked only in the cycle that loads them. They hold 389 and 981 bits. In the
+first, the low three bits of each row index equal those of its position and
+the top count bit equals the last on flag, so synthesis keeps 340 flops there.
 
 Final selection
 ---------------
