@@ -277,9 +277,11 @@ which at least one flop behind it takes a new value. The table sums both by
 group of gates, each edge weighted by the ``FLOPS`` of its gate, in thousands
 of flop-edges. An edge that changes no flop is not always avoidable (a write of
 the value already held, or one flop of a gate that changes while the others
-keep theirs). The table was measured with the decode stage of ``ht_crcsel``
-counted at 389 flops, of which synthesis keeps 340, so the gates now hold
-73,441 flops.
+keep theirs). The table was measured before the ``FLOPS`` of three gates were
+set to the flops that synthesis keeps. The decode stage of ``ht_crcsel`` was
+counted at 389 flops (340 now) and each header gate at 433 (393 now), so the
+rows of the CRC batch stages and the job tables count 49 and 80 flops more
+than the RTL, and the gates now hold 73,361 flops.
 
 .. list-table:: Use of the clock gates over the 36-candidate job
    :header-rows: 1
@@ -385,8 +387,8 @@ counted at 389 flops, of which synthesis keeps 340, so the gates now hold
      - 8,706
      - 6,220
 
-The 10,883 flops that sit behind no gate (the 84,324 flops of the enable
-fraction less the 73,441 behind gates) add about 96,400 thousand flop-edges in
+The 10,963 flops that sit behind no gate (the 84,324 flops of the enable
+fraction less the 73,361 behind gates) add about 97,100 thousand flop-edges in
 the same job, eleven times the gated total. In the elaboration of ``make elab`` the largest ungated
 groups are the read master of ``ht_bus`` (1,196 flops), the CCE cache (883),
 the retirement (823) and candidate order (749) of this unit, the pointer table
