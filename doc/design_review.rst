@@ -163,7 +163,8 @@ Second review
      - wrong result
      - The tail slot keeps a written flag per word. Unwritten line words read as
        a line that never ends a pass, and the doorbell refuses a job with any
-       other required word unwritten.
+       other required word unwritten. Row 21 later gave unwritten line words
+       the defaults of the package.
      - ``written_flags``, ``doorbell_checks``
 
 Review of the built decoder
