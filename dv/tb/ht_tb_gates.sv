@@ -1,8 +1,8 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design in make synth (84,308; the flops behind every gate equal their FLOPS
-  // values in the same run) and the 16 ungated flops of the sibling order sent to the sorter, added
-  // after that run
+  // flops of the full design in make synth (84,308, of them 72,040 behind the gates, 80 fewer than
+  // the FLOPS values of that rtl, whose two header gates still counted the unread rerun fields) and
+  // the 16 ungated flops of the sibling order sent to the sorter, added after that run
   localparam longint SYNTH_FLOPS = 84_324;
 
   // sums over every clock gate
