@@ -241,7 +241,8 @@ answered SLVERR with nothing queued otherwise:
 
 * a slot is free,
 * every required word has been written since the slot became the tail,
-* the candidate count is 1 to 48 and the RNTI count is 1 to 4,
+* the candidate count and the RNTI count are within the ranges of
+  ``JOB_SIZE``,
 * LLR base bits 3:0 are zero,
 * the candidate count is at most ``RING_SIZE``.
 
@@ -450,8 +451,8 @@ candidate count, so a started job never waits for ring space.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while
 no job is queued or running. Such a write clears all three indices unless it
-writes no byte. A size of 0 or above 32768 is refused with SLVERR. ``RING_RD``
-can be written at any time.
+writes no byte. A size outside the range of the register map is refused with
+SLVERR. ``RING_RD`` can be written at any time.
 A value ``v`` is taken when ``v`` is below 2 ``RING_SIZE`` and
 (``v`` - ``RING_RD``) mod 2 ``RING_SIZE`` is at most
 (``RING_WR`` - ``RING_RD``) mod 2 ``RING_SIZE``, and is refused with SLVERR
@@ -492,10 +493,7 @@ Errors
      - SLVERR, nothing queued
    * - staging write with all four slots taken
      - SLVERR, nothing written
-   * - ring base or size written while a job is queued or running, or a size of
-       0 or above 32768
-     - SLVERR, nothing written
-   * - ``RING_RD`` outside the span from ``RING_RD`` to ``RING_WR``
+   * - ring base, size or ``RING_RD`` write refused, see ring
      - SLVERR, nothing written
    * - write to a read-only register (``ID``, ``STATUS``, ``RING_WR``,
        ``RING_RSV``, statistics)
