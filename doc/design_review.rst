@@ -155,8 +155,9 @@ Second review
        go by index.
      - ``unit.pmsort`` (paths 10 and 12, frozen leaf adding 20, fork on 5;
        equal, saturated and random penalties), the check of the hard decisions
-       in every top-level test, and a one-off k-induction proof that the
-       selection equals that of all 120 compares
+       in every top-level test, and a k-induction run against the earlier
+       sorter of all 120 compares, whose harness is not kept because that
+       sorter is no longer in the repository
    * - 15
      - Job words that software did not rewrite came from an older job in the
        same slot or from uninitialized RAM.
