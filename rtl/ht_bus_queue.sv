@@ -289,8 +289,8 @@ module ht_bus_queue
   assign o_jobs = jobs_r;
   assign o_running = (started_r != '0);
 
-  // staging takes the port first. the loader is still served soon, because the slave leaves
-  // at least two idle cycles after every staging access.
+  // staging takes the port first, and the loader is still served soon because the slave leaves
+  // at least two idle cycles after every staging access
   assign ld_grant = ld_issue_r && !stage_read && !stage_write;
 
   always_comb begin
@@ -313,8 +313,8 @@ module ht_bus_queue
   );
 
   // ring room of the next job
-  // the count and pending flag are staged with the indices, so STATUS[4] needs no settle wait.
-  // job done is no reload event because it leaves the next job and its room unchanged.
+  // the count and pending flag are staged with the indices, so STATUS[4] needs no settle wait
+  // job done is no reload event because it leaves the next job and its room unchanged
   assign settle_reload = start || rsv_pend_r || commit || i_ring_rd_write || i_ring_clear;
 
   always_ff @(posedge i_clk) begin

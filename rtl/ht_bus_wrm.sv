@@ -131,7 +131,7 @@ module ht_bus_wrm
   job_stats_t job_stats_r;
 
   // record intake
-  // after a job's last record, intake waits until that record has a burst to keep jobs apart.
+  // after a job's last record, intake waits until that record has a burst to keep jobs apart
   assign rec_count = rec_wr_ptr_r - rec_w_ptr_r;
   assign unassigned = rec_wr_ptr_r - rec_as_ptr_r;
   assign stats_full = (stats_wr_ptr_r - stats_rd_ptr_r) == STATS_PTR_W'(STATS_DEPTH);

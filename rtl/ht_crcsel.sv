@@ -182,8 +182,8 @@ module ht_crcsel
   logic decode_clk;
   logic check_clk;
 
-  // A row index is its position less 24, so its low three bits equal the position's, and the top
-  // count bit equals the last on bit. Synthesis merges those flops.
+  // a row index is its position less 24, so its low three bits equal the position's, and the top
+  // count bit equals the last on bit, so synthesis merges those flops
   localparam int ROW_SHARED_W = 3;
 
   ht_clkgate #(

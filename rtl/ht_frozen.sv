@@ -347,9 +347,10 @@ module ht_frozen
     end
   end
 
-  // build datapath, clocked only while a build runs. Synthesis removes 116 of these flops, the
-  // constant and repeated bits of the prefix counts, the pattern lanes and the split flags, and
-  // the merged bits of p1_pos_r (none at NMAX 512, one at NMAX 256).
+  // build datapath, clocked only while a build runs
+  // synthesis removes 116 of these flops, the constant and repeated bits of the prefix counts,
+  // the pattern lanes and the split flags, and the merged bits of p1_pos_r (none at NMAX 512,
+  // one at NMAX 256)
   ht_clkgate #(
       .FLOPS($bits(
           {

@@ -125,7 +125,7 @@ package ht_pkg;
   // open line word, which turns the metric test off
   localparam logic [31:0] LINE_DEFAULT = 32'hFFFF_0000;
 
-  // largest node of each class decoded whole, as log2 of its size; rate-0 nodes have no limit
+  // largest node of each class decoded whole, as log2 of its size, with no limit on rate-0 nodes
   localparam int REP_MAX_LOG = 6;
   localparam int RATE1_MAX_LOG = 4;
   localparam int SPC_MAX_LOG = 4;
@@ -178,8 +178,8 @@ package ht_pkg;
     logic [7:0] slope;
   } line_t;
 
-  // by list size (0 for 2, 1 for 8) and level, the words of unwritten line words; listed from
-  // list size 8 and from level 16, as packed arrays are
+  // by list size (0 for 2, 1 for 8) and level, the words of unwritten line words, listed from
+  // list size 8 and from level 16 as packed arrays are
   localparam line_t [1:0][LEVELS-1:0] LINE_DEFAULTS = '{
       '{32'h20CB_0044, 32'h1EBC_0025, 32'h1AC7_0021, 32'h026E_0042, 32'h01F4_0007},
       '{32'h1FA8_0046, 32'h1DC5_0028, 32'h083E_0F57, 32'h02DC_0043, 32'h026E_0903}

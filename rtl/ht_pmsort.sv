@@ -139,8 +139,8 @@ module ht_pmsort
     for (genvar j = i + 1; j < CHILDREN; j++) begin : g_col
       localparam int PAIR = pair_index(i, j);
       if (i % 2 == 0 && j == i + 1) begin : g_sibling
-        // Siblings share the parent metric, so the child with the smaller penalty precedes,
-        // unless both sums saturate and the tie goes to the lower index.
+        // siblings share the parent metric, so the child with the smaller penalty precedes,
+        // unless both sums saturate and the tie goes to the lower index
         assign first[PAIR] = child_ok_r[i] && (!hard_r[i/2] || child_pm_r[j] == PM_SAT);
       end else begin : g_pair
         assign first[PAIR] = child_ok_r[i] && (!child_ok_r[j] || child_pm_r[i] <= child_pm_r[j]);

@@ -79,8 +79,8 @@ module ht_ratercv
     return LANES / size_runs(size);
   endfunction
 
-  // address bits that equal another one, or a constant, for every group. Synthesis keeps one flop
-  // of each set, and the count depends on NMAX.
+  // address bits that equal another one, or a constant, for every group
+  // synthesis keeps one flop of each set, and the count depends on NMAX
   function automatic int repeated_block_bits();
     logic [RUNS*SUB_BLOCK_W-1:0][GROUPS-1:0] kept;
     int kept_count;
@@ -274,9 +274,9 @@ module ht_ratercv
     end
   end
 
-  // recovery datapath, clocked only while a candidate runs. Synthesis removes 96 of these flops,
-  // the repeated upper bits of the LLR stages, and the repeated sub-block address bits of both
-  // address stages.
+  // recovery datapath, clocked only while a candidate runs
+  // synthesis removes 96 of these flops, the repeated upper bits of the LLR stages, and the
+  // repeated sub-block address bits of both address stages
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -321,8 +321,8 @@ module ht_ratercv
     end
   end
 
-  // channel magnitudes, the last four lanes of the last chunk of a cce left out; the values are
-  // already limited to -31 .. 31
+  // channel magnitudes, the last four lanes of the last chunk of a cce left out
+  // the values are already limited to -31 .. 31
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mu_shift_r <= '0;

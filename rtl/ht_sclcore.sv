@@ -362,7 +362,6 @@ module ht_sclcore
 
   assign sum_done = sum_valid && sum_end;
 
-
   // rate-1 and spc nodes start once no earlier check can still stop the pass
   assign load_req = (node_read && node_ranked) || load_wait_r;
   assign load_go = load_req && (state_r == S_RUN) && !line_stop && !line_busy && !plain_seen_r

@@ -48,7 +48,6 @@ module ht_sclline
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
 
-
   function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
@@ -202,8 +201,8 @@ module ht_sclline
     end
   end
 
-  // a crossing at a crc abort ends nothing, the abort takes precedence; o_in_line is the rerun
-  // test of the last check, or of the crossing
+  // a crossing at a crc abort ends nothing, because the abort takes precedence
+  // o_in_line is the rerun test of the last check, or of the crossing
   assign o_stop = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r && i_enable;
 
   always_ff @(posedge i_clk) begin
@@ -230,7 +229,7 @@ module ht_sclline
   assign o_depth = hit_r ? hit_depth_r : chk3_depth_r;
 
 `ifndef SYNTHESIS
-  // a shadow of the rule in plain integers: o mu plus the slope times the magnitudes summed so far
+  // a shadow of the rule in plain integers, offset times mu plus slope times the magnitudes so far
   longint unsigned mag_total_r;
   longint unsigned mu_r;
   longint unsigned shadow_offset_r[TESTS];

@@ -273,8 +273,8 @@ module ht_sclpath
     end
   end
 
-  // node read: a rate-0 or repetition node sums its llrs, masked to the node's own entries; a read
-  // that finishes after the walk has ended sums nothing, since its lanes are being gated off
+  // node read: a rate-0 or repetition node sums its llrs, masked to the node's own entries
+  // a read that finishes after the walk has ended sums nothing, since its lanes are being gated off
   assign sum_en = p2_valid_r && p2_node_r && i_run
       && (i_node_class == NODE_RATE0 || i_node_class == NODE_REP);
 

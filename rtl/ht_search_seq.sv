@@ -182,7 +182,7 @@ module ht_search_seq
   assign rerun_take = result_take && rerun_due;
   assign final_take = result_take && !rerun_due;
 
-  // candidate intake; a loaded candidate moves on to a free bank slot
+  // candidate intake, a loaded candidate moving on to a free bank slot
   assign d_leave = d_valid_r && (d_error_r ? config_req : d_loaded_r && !s_valid_r[fill_r]);
   assign o_cand_ready = !d_valid_r || d_leave;
   assign d_take = i_cand_valid && o_cand_ready;
@@ -342,7 +342,7 @@ module ht_search_seq
   assign o_build_bank = build_ptr_r;
   assign o_build_done_ready = done_ready_r;
 
-  // pass set-up; the list-8 line is kept for a rerun
+  // pass set-up, keeping the list-8 line for a rerun
   assign pass_tag = s_tag_r[pass_ptr_r];
   assign pass_level_idx = s_level_idx_r[pass_ptr_r];
 
