@@ -352,6 +352,8 @@ module ht_bus_wrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_bvalid |-> burst_w_ptr_r != burst_head_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    STATS_PTR_W'(stats_wr_ptr_r - stats_rd_ptr_r) <= STATS_PTR_W'(STATS_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_clear |-> rec_count == '0 && burst_count == '0 && !awvalid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done |-> $past(
       stats_wr_ptr_r != stats_rd_ptr_r

@@ -473,6 +473,9 @@ module ht_ccecache
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count_r <= (OUT_W + 1)'(OUT_DEPTH));
 
+  a_in_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_count_r <= (IN_W + 1)'(IN_DEPTH));
+
   a_fetch_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fetch_valid |-> o_fetch_count >= 1 && o_fetch_count <= FETCH_COUNT_W'(ENTRIES));

@@ -534,11 +534,15 @@ module ht_ratercv
   logic [N_LOG_W-1:0] expected_n_log;
   rm_mode_e expected_mode;
   logic [CHUNK_W+1:0] chunk_request;
+  logic done_wait;
+  logic [MU_W:0] done_payload;
 
   assign start_wait = i_start_valid && !o_start_ready;
   assign start_request = {i_start_code, i_start_bank};
   assign chunk_wait = i_llr_valid && !o_llr_ready;
   assign chunk_request = {i_llr_valid, i_llr_data, i_llr_error};
+  assign done_wait = o_done_valid && !i_done_ready;
+  assign done_payload = {o_done_error, o_done_mu};
   assign start_size_ok = i_start_code.n_log >= N_LOG_W'(N_LOG_LOW) &&
       i_start_code.n_log <= N_LOG_W'(NMAX_LOG) &&
       (i_start_code.mode != RM_REPEAT || i_start_code.n_log == N_LOG_W'(NMAX_LOG));
@@ -548,6 +552,9 @@ module ht_ratercv
 
   a_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid);
+
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_wait |=> $stable(done_payload));
 
   a_start_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_wait |=> $stable(start_request));
