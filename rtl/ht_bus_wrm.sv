@@ -387,7 +387,8 @@ module ht_bus_wrm
   logic [  RING_IDX_W:0] wr_sum;
   logic [RING_IDX_W-1:0] wr_expect_r;
 
-  assign wr_sum = {1'b0, wr_expect_r} + (RING_IDX_W + 1)'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
+  assign wr_sum = {1'b0, wr_expect_r} +
+      (RING_IDX_W + 1)'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ring_clear) wr_expect_r <= '0;
@@ -460,7 +461,8 @@ module ht_bus_wrm
     else if (gap_r != '1) gap_r <= gap_r + 1'b1;
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
 
   // record latency bound
   logic [31:0] cycle_r;

@@ -758,7 +758,8 @@ module ht_frozen
       i_build_code.n_log == expected_n_log && i_build_code.mode == expected_mode;
 
   a_done_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid);
 
   a_build_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_r < TIMER_W'(BUILD_CYCLES_MAX));

@@ -551,7 +551,8 @@ module ht_ratercv
   assign start_code_ok = i_start_code.n_log == expected_n_log && i_start_code.mode == expected_mode;
 
   a_done_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid);
 
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_wait |=> $stable(done_payload));
@@ -569,7 +570,8 @@ module ht_ratercv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chunk_wait |=> $stable(chunk_request));
 
   a_gate_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r || d_valid_r |-> i_bank_gate_en[bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_r || d_valid_r |-> i_bank_gate_en[bank_r]);
 
   a_combine_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -599,7 +601,8 @@ module ht_ratercv
       o_done_valid |-> 32'(chan_sum_r) == chan_shadow_r);
 
   a_add_only_repeat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && d_add_r |-> mode_r == RM_REPEAT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_valid_r && d_add_r |-> mode_r == RM_REPEAT);
 `endif
 
 endmodule

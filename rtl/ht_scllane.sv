@@ -248,7 +248,8 @@ module ht_scllane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_sums_we |-> i_gate_en);
 
   // selects in range
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_opd_en |-> rd_src_r < RD_SRC_W'(RD_SRCS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_opd_en |-> rd_src_r < RD_SRC_W'(RD_SRCS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_row));
 `endif
 

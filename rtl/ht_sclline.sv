@@ -195,7 +195,8 @@ module ht_sclline
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
         for (int t = 0; t < TESTS; t++) begin
-          chk3_cross_r[t] <= !open_r && !hi_r[t][HI_W-1] && chk2_min_r[0] > bound[t] && chk2_min_r[1] > bound[t];
+          chk3_cross_r[t] <= !open_r && !hi_r[t][HI_W-1] && chk2_min_r[0] > bound[t]
+              && chk2_min_r[1] > bound[t];
         end
       end
     end
