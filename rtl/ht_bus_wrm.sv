@@ -131,7 +131,7 @@ module ht_bus_wrm
   job_stats_t job_stats_r;
 
   // record intake
-  // after a job's last record, intake waits until that record has a burst to keep jobs apart.
+  // after a job's last record, intake waits until that record has a burst to keep jobs apart
   assign rec_count = rec_wr_ptr_r - rec_w_ptr_r;
   assign unassigned = rec_wr_ptr_r - rec_as_ptr_r;
   assign stats_full = (stats_wr_ptr_r - stats_rd_ptr_r) == STATS_PTR_W'(STATS_DEPTH);
@@ -352,6 +352,8 @@ module ht_bus_wrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_bvalid |-> burst_w_ptr_r != burst_head_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    STATS_PTR_W'(stats_wr_ptr_r - stats_rd_ptr_r) <= STATS_PTR_W'(STATS_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_clear |-> rec_count == '0 && burst_count == '0 && !awvalid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done |-> $past(
       stats_wr_ptr_r != stats_rd_ptr_r
@@ -385,7 +387,8 @@ module ht_bus_wrm
   logic [  RING_IDX_W:0] wr_sum;
   logic [RING_IDX_W-1:0] wr_expect_r;
 
-  assign wr_sum = {1'b0, wr_expect_r} + (RING_IDX_W + 1)'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
+  assign wr_sum = {1'b0, wr_expect_r} +
+      (RING_IDX_W + 1)'(burst_len_r[burst_head_r[BURST_IDX_W-1:0]]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ring_clear) wr_expect_r <= '0;
@@ -458,7 +461,8 @@ module ht_bus_wrm
     else if (gap_r != '1) gap_r <= gap_r + 1'b1;
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mem_kept_r && held |-> gap_r < GAP_W'(GAP_BOUND));
 
   // record latency bound
   logic [31:0] cycle_r;

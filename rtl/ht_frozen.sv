@@ -347,9 +347,10 @@ module ht_frozen
     end
   end
 
-  // build datapath, clocked only while a build runs. Synthesis removes 116 of these flops, the
-  // constant and repeated bits of the prefix counts, the pattern lanes and the split flags, and
-  // the merged bits of p1_pos_r (none at NMAX 512, one at NMAX 256).
+  // build datapath, clocked only while a build runs
+  // synthesis removes 116 of these flops, the constant and repeated bits of the prefix counts,
+  // the pattern lanes and the split flags, and the merged bits of p1_pos_r (none at NMAX 512,
+  // one at NMAX 256)
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -757,7 +758,8 @@ module ht_frozen
       i_build_code.n_log == expected_n_log && i_build_code.mode == expected_mode;
 
   a_done_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid);
 
   a_build_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_r < TIMER_W'(BUILD_CYCLES_MAX));

@@ -79,8 +79,8 @@ module ht_ratercv
     return LANES / size_runs(size);
   endfunction
 
-  // address bits that equal another one, or a constant, for every group. Synthesis keeps one flop
-  // of each set, and the count depends on NMAX.
+  // address bits that equal another one, or a constant, for every group
+  // synthesis keeps one flop of each set, and the count depends on NMAX
   function automatic int repeated_block_bits();
     logic [RUNS*SUB_BLOCK_W-1:0][GROUPS-1:0] kept;
     int kept_count;
@@ -274,9 +274,9 @@ module ht_ratercv
     end
   end
 
-  // recovery datapath, clocked only while a candidate runs. Synthesis removes 96 of these flops,
-  // the repeated upper bits of the LLR stages, and the repeated sub-block address bits of both
-  // address stages.
+  // recovery datapath, clocked only while a candidate runs
+  // synthesis removes 96 of these flops, the repeated upper bits of the LLR stages, and the
+  // repeated sub-block address bits of both address stages
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -321,8 +321,8 @@ module ht_ratercv
     end
   end
 
-  // channel magnitudes, the last four lanes of the last chunk of a cce left out; the values are
-  // already limited to -31 .. 31
+  // channel magnitudes, the last four lanes of the last chunk of a cce left out
+  // the values are already limited to -31 .. 31
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mu_shift_r <= '0;
@@ -534,11 +534,15 @@ module ht_ratercv
   logic [N_LOG_W-1:0] expected_n_log;
   rm_mode_e expected_mode;
   logic [CHUNK_W+1:0] chunk_request;
+  logic done_wait;
+  logic [MU_W:0] done_payload;
 
   assign start_wait = i_start_valid && !o_start_ready;
   assign start_request = {i_start_code, i_start_bank};
   assign chunk_wait = i_llr_valid && !o_llr_ready;
   assign chunk_request = {i_llr_valid, i_llr_data, i_llr_error};
+  assign done_wait = o_done_valid && !i_done_ready;
+  assign done_payload = {o_done_error, o_done_mu};
   assign start_size_ok = i_start_code.n_log >= N_LOG_W'(N_LOG_LOW) &&
       i_start_code.n_log <= N_LOG_W'(NMAX_LOG) &&
       (i_start_code.mode != RM_REPEAT || i_start_code.n_log == N_LOG_W'(NMAX_LOG));
@@ -547,7 +551,11 @@ module ht_ratercv
   assign start_code_ok = i_start_code.n_log == expected_n_log && i_start_code.mode == expected_mode;
 
   a_done_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid);
+
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_wait |=> $stable(done_payload));
 
   a_start_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_wait |=> $stable(start_request));
@@ -562,7 +570,8 @@ module ht_ratercv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chunk_wait |=> $stable(chunk_request));
 
   a_gate_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r || d_valid_r |-> i_bank_gate_en[bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_r || d_valid_r |-> i_bank_gate_en[bank_r]);
 
   a_combine_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -592,7 +601,8 @@ module ht_ratercv
       o_done_valid |-> 32'(chan_sum_r) == chan_shadow_r);
 
   a_add_only_repeat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && d_add_r |-> mode_r == RM_REPEAT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_valid_r && d_add_r |-> mode_r == RM_REPEAT);
 `endif
 
 endmodule
