@@ -252,6 +252,20 @@ Register and bus tests
        to four cycles after the done event. A clear taking effect in the cycle
        of the event must leave ``DONE`` set, an earlier one too, a later one
        clears it. The test fails if no trial reaches the same cycle.
+   * - ``irq_race_error``
+     - The trials of ``irq_race`` on ``ERROR``, with only its enable set and
+       the clear writing only its bit. The jobs hold a config-error candidate,
+       so the done event sets ``ERROR`` too.
+   * - ``queue_order``
+     - Four jobs started with every write response held fill the queue, so a
+       staging write and a doorbell are refused until the responses return.
+       In a reused slot, ``JOB_SIZE`` written through byte 0 alone keeps an
+       RNTI count of 0 and the doorbell is refused. Byte 1 then completes it,
+       and the job runs with three records although all 48 candidate words
+       were written. With the ring full of unread records, a job of 8 waits
+       at the head and a job of 1 behind it. Freeing one record must start
+       neither (``STATUS`` 0x12, ``RING_RSV`` unchanged, no record written
+       for 300 cycles), and freeing the rest starts the job of 8 alone.
    * - ``reset_traffic``
      - Reset with record writes waiting for their responses and read bursts in
        flight, an AXI4-Lite write and read presented in the first cycle after
@@ -493,6 +507,13 @@ the memory keeps to the conditions of the job bound.
        statistics must match the model given the written flag and the merged
        value of every word. The defaults must give other records or
        statistics in the model than the table's words and than the parts.
+   * - ``line8_unused``
+     - ``node_mix``
+     - Every list-8 line word is written with bits 15:8 at 0xFF, taking the
+       case's word or the default for the rest. The model must give the same
+       records and statistics with those bits clear, and on the default build
+       its records must hold a rerun. Records and statistics must match the
+       model.
    * - ``line_last``
      - ``line_last``
      - Level-1 DCIs of A 20 (N 128, puncturing), whose tree walk ends on an
@@ -905,6 +926,47 @@ open, on both builds. Records are checked as in the decode tests.
        one CCE and the start of the next, chosen so that candidates lie on
        each CCE alone. Every candidate on either CCE gets a bus-error record,
        the others are decoded as the model says and ``ERROR`` is read set.
+   * - ``reset_registers``
+     - none
+     - One reset with both interrupt bits set and enabled (``o_irq`` high),
+       the statistics of a decoded job loaded, the ring above 4 GB with
+       ``RING_WR`` 3, ``RING_RD`` 2 and ``RING_RSV`` 3, a job waiting for ring
+       room and four words of the tail slot staged. ``o_irq`` must be low in
+       every reset cycle. A doorbell presented in the first cycle must have
+       its address taken there and be refused, no record may follow, and
+       every register must read its reset value. Candidate words alone then
+       give a refused doorbell, because the words staged before the reset no
+       longer count, and the job runs once the other words are written.
+   * - ``map_scan``
+     - none
+     - All 1,024 word offsets with a job staged and the ring set. Each of the
+       946 unmapped offsets must answer a read and a write of all ones with
+       ``DECERR``, and every staging word must read zero. Every register then
+       keeps its value, and the doorbell queues the job staged before the
+       scan with its own records and nothing more.
+   * - ``reserved_bits``
+     - ``smoke``
+     - ``RING_SIZE`` 0xFFFF0010 taken as 16, ``RING_BASE_LO`` bits 3:0 and
+       ``RING_BASE_HI`` bits 31:8 ignored, ``RING_RD`` 0xABCD0006 and
+       0x80000008 taken as 6 and 8. Sizes 0, 32769 and 0xFFFF0000 are refused
+       with the indices at 8 and leave the ring as it was. The job of the
+       vector file is then staged with every reserved bit of ``JOB_LLR_HI``,
+       ``JOB_SIZE`` and the candidate words set, and its records must be
+       those of the model for the plain words.
+   * - ``write_error_only``
+     - ``smoke``
+     - The job of the vector file, which has no config or bus error, with
+       ``SLVERR`` on record 1 and ``DECERR`` on its last record. ``IRQ_STATUS``
+       must read 3 and ``RING_WR`` must count every record. The same job then
+       runs again without an error and must set ``DONE`` alone. The
+       statistics of each job are checked.
+   * - ``stats_load``
+     - none
+     - A decoded noise job loads the statistics of the model. A job of
+       config errors then runs with its write responses held, and the
+       statistics must keep the values of the decoded job until it is done
+       and read zero after it. The same follows for a job whose every CCE
+       returns ``SLVERR``, so no candidate is decoded.
 
 Register header
 ---------------

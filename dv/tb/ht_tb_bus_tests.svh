@@ -94,7 +94,9 @@ task run_bus_test(string name, output bit handled, output string why);
     "queue_config": test_queue_config();
     "ring_wrap": test_ring_wrap();
     "irq": test_irq();
-    "irq_race": test_irq_race();
+    "irq_race": test_irq_race(IRQ_DONE);
+    "irq_race_error": test_irq_race(IRQ_ERROR);
+    "queue_order": test_queue_order();
     "reset_traffic": test_reset_traffic(why);
     "rand_init": test_rand_init();
     "write_error": test_write_error();
@@ -975,8 +977,9 @@ task test_irq();
   check_quiet("irq");
 endtask
 
-// a status clear landing in the vif.cycle a job is done leaves the bit set
-task test_irq_race();
+// a status clear landing in the vif.cycle a job is done leaves the bit set. The jobs hold one
+// config-error candidate, so DONE and ERROR both rise at done.
+task test_irq_race(int bit_index);
   job_c job;
   longint t_b;
   longint t_irq;
@@ -986,8 +989,10 @@ task test_irq_race();
   int lat_clear;
   int same_cycle;
   logic [1:0] resp;
+  string name;
+  name = (bit_index == IRQ_DONE) ? "DONE" : "ERROR";
   set_ring(RING_AT, 256);
-  set_irq_enable(2'b01);
+  set_irq_enable(2'(1 << bit_index));
   mem.low_pct[4] = 0;
   mem.b_delay = 0;
   host.configure(seed, 0);
@@ -1020,7 +1025,7 @@ task test_irq_race();
     return;
   end
   lat_clear = int'(t_fall - t_clear);
-  $display("irq_race: interrupt %0d cycles after the response, %0d after a clear", lat_set,
+  $display("%s: interrupt %0d cycles after the response, %0d after a clear", test_name, lat_set,
            lat_clear);
 
   // the clear lands from four cycles before to four cycles after the job's event
@@ -1052,7 +1057,7 @@ task test_irq_race();
       end
       begin
         while (vif.cycle < plan_clear) @(posedge vif.clk);
-        host.write(REG_IRQ_STATUS, 32'h1, 4'hF, resp, 0);
+        host.write(REG_IRQ_STATUS, 32'(1 << bit_index), 4'hF, resp, 0);
       end
     join
     wait_jobs_done(k + 1, 1000, "race job");
@@ -1062,21 +1067,23 @@ task test_irq_race();
     expect_set = (skew <= 0);
     if (skew == 0) same_cycle++;
     reg_read(REG_IRQ_STATUS, status);
-    if (status[IRQ_DONE] != expect_set)
+    if (status[bit_index] != expect_set)
       tb_error($sformatf(
-               "clear %0d cycles after the done event: DONE %0b, expected %0b (response at %0d, clear at %0d)",
+               "clear %0d cycles after the done event: %s %0b, expected %0b (response at %0d, clear at %0d)",
                skew,
-               status[IRQ_DONE],
+               name,
+               status[bit_index],
                expect_set,
                jobs[k].done_cycle,
                t_clear
                ));
-    if (status[IRQ_DONE]) reg_write(REG_IRQ_STATUS, 32'h3);
-    else reg_write(REG_IRQ_STATUS, 32'h2);
+    if (status[bit_index] || bit_index == IRQ_DONE) reg_write(REG_IRQ_STATUS, 32'h3);
+    else reg_write(REG_IRQ_STATUS, 32'h1);
     drain_ring(g_total, "race job");
   end
   if (same_cycle == 0) tb_error("no trial put the clear in the cycle of the done event");
-  $display("irq_race: %0d trials with the clear in the cycle of the event", same_cycle);
+  $display("%s: %0d trials with the %s clear in the cycle of the event", test_name, same_cycle,
+           name);
 endtask
 
 // reset with record writes and fetches in flight, then an access in the first vif.cycle
@@ -1170,6 +1177,99 @@ task test_reset_traffic(output string why);
   held = config_job(10);
   run_config_job(held, "job after reset");
   check_quiet("reset traffic");
+endtask
+
+// Jobs start in queue order: a job that fits the ring waits behind an earlier one that does not.
+// A started job keeps its slot until the write response of its last record. A first write to a
+// word of a reused slot starts from zero, and candidate words past the count make no record.
+task test_queue_order();
+  job_c   job;
+  job_c   long_job;
+  job_c   short_job;
+  longint issued;
+  set_ring(RING_AT, 8);
+  set_irq_enable(2'b11);
+
+  // four started jobs with every write response held fill the queue
+  mem.b_hold = 1'b1;
+  for (int n = 0; n < SLOTS; n++) begin
+    job = config_job(2, 1 + n);
+    stage_job(job);
+    doorbell(job, OKAY, $sformatf("held job %0d", n));
+    if (n == 0) begin
+      wait_until_issued(2, "first held job");
+      wait_cycles(20);
+    end
+  end
+  wait_cycles(200);
+  reg_expect(REG_STATUS, 32'h4, "four jobs held by their write responses", 32'h7);
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), 32'h0, SLVERR, 4'hF,
+            "staging while every slot is held");
+  doorbell(null, SLVERR, "doorbell while every slot is held");
+  release_b();
+  drain_ring(g_total, "held jobs");
+  wait_jobs_done(SLOTS, 10_000, "held jobs");
+  expect_status(0, 0, 0, "held jobs done");
+
+  // a reused slot: JOB_SIZE written through byte 0 alone keeps an RNTI count of 0
+  job = config_job(3, 2);
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), job.word(JW_LLR_LO));
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_HI), job.word(JW_LLR_HI));
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_RNTI01), job.word(JW_RNTI01));
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), job.word(JW_SIZE), OKAY, 4'b0001,
+            "candidate count alone");
+  for (int i = 0; i < CAND_MAX; i++)
+    reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * (JW_CAND + i)), 32'(bad_cand(i)));
+  doorbell(null, SLVERR, "RNTI count never written in a reused slot");
+  reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), job.word(JW_SIZE), OKAY, 4'b0010,
+            "RNTI count alone");
+  doorbell(job, OKAY, "three candidates with 48 candidate words written");
+  drain_ring(g_total, "three candidates");
+  reg_expect(REG_RING_RSV, 32'(ring_index(g_total)), "RING_RSV after three candidates");
+
+  // the ring full of unread records, a job of 8 ahead of a job of 1
+  job = config_job(8);
+  stage_job(job);
+  doorbell(job, OKAY, "ring filler");
+  wait_jobs_done(SLOTS + 2, 100_000, "ring filler");
+  long_job = config_job(8, 2);
+  stage_job(long_job);
+  doorbell(long_job, OKAY, "job of 8 waiting");
+  short_job = config_job(1, 3);
+  short_job.cand[0] = bad_cand(5);
+  expect_job(short_job);
+  stage_job(short_job);
+  doorbell(short_job, OKAY, "job of 1 behind it");
+  issued = g_issued;
+
+  // one record freed: room for the job of 1 only
+  drain_ring(g_read + 1, "one record freed");
+  wait_cycles(300);
+  expect_status(2, 0, 1, "job of 8 at the head without room");
+  reg_expect(REG_RING_RSV, 32'(ring_index(issued)), "RING_RSV with the head waiting");
+  if (g_issued != issued)
+    tb_error($sformatf("%0d records written while the head job had no room", g_issued - issued));
+
+  // the rest freed: the job of 8 starts, then the job of 1 waits for it to be read
+  drain_ring(issued, "ring filler read");
+  wait_jobs_done(SLOTS + 3, 100_000, "job of 8");
+  wait_cycles(50);
+  expect_status(1, 0, 1, "job of 1 behind the job of 8");
+  drain_ring(issued + 8, "job of 8 read");
+  drain_ring(g_total, "job of 1");
+  check_quiet("queue order");
+endtask
+
+task wait_until_issued(longint upto, string what);
+  longint start;
+  start = vif.cycle;
+  while (g_issued < upto || mem.responses_waiting == 0) begin
+    @(posedge vif.clk);
+    if (vif.cycle - start > 20_000) begin
+      tb_error($sformatf("%s: %0d of %0d records issued", what, g_issued, upto));
+      return;
+    end
+  end
 endtask
 
 // from random initial state a single reset vif.cycle gives every reset value

@@ -271,6 +271,7 @@ package ht_tb_env_pkg;
     bit reader_stop;
     bit service_stop;
     bit service_idle;
+    bit stage_reserved;
     longint prev_read_cycle;
     longint prev_clear_cycle;
 
@@ -749,8 +750,9 @@ package ht_tb_env_pkg;
           reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]), job.line_bus[l], OKAY,
                     job.line_strb[l], $sformatf("staging line word %0d", order[i]));
         else
-          reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]), job.word(order[i]), OKAY, 4'hF,
-                    $sformatf("staging word %0d", order[i]));
+          reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * order[i]),
+                    job.word(order[i]) | (stage_reserved ? reserved_bits(order[i]) : 32'h0), OKAY,
+                    4'hF, $sformatf("staging word %0d", order[i]));
       end
     endtask
 
@@ -1135,6 +1137,7 @@ package ht_tb_env_pkg;
       reader_batch = 8;
       reader_stop = 1'b0;
       reader_hold = 1'b0;
+      stage_reserved = 1'b0;
       service_stop = 1'b0;
       service_idle = 1'b1;
       reads_seen = 0;

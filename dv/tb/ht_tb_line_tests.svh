@@ -1306,6 +1306,51 @@ task automatic test_rerun_last(output string why);
   foreach (list[k]) rerun_last_job(list[k], k);
 endtask
 
+// Bits 15:8 of a list-8 word are stored and never used. Every list-8 word is written with them
+// set, the words of the case or the defaults below, and the model must give the records and
+// statistics that it gives with them clear.
+task automatic test_line8_unused(output string why);
+  job_c list[$];
+  int reruns;
+  env.load_vectors(list, why);
+  if (why != "") return;
+  reruns = 0;
+  foreach (list[k]) begin
+    job_c plain;
+    bit same;
+    if (list[k].llr.size() == 0) plant_job(list[k]);
+    for (int g = 0; g < LEVELS; g++) begin
+      logic [31:0] word;
+      word = list[k].line_given[LEVELS+g] ? list[k].line[LEVELS+g] : 32'(LINE_DEFAULTS[1][g]);
+      list[k].line[LEVELS+g] = {word[31:16], 8'hFF, word[7:0]};
+      list[k].line_given[LEVELS+g] = 1'b1;
+    end
+    plain = new list[k];
+    for (int g = 0; g < LEVELS; g++) plain.line[LEVELS+g][15:8] = 8'h00;
+    env.expect_job(plain);
+    env.expect_job(list[k]);
+    if (!plain.exp_known || !list[k].exp_known) begin
+      why = "no reference model";
+      return;
+    end
+    same = plain.exp_stats == list[k].exp_stats && plain.exp_rec.size() == list[k].exp_rec.size();
+    foreach (plain.exp_rec[i]) if (same && plain.exp_rec[i] != list[k].exp_rec[i]) same = 1'b0;
+    if (!same) begin
+      why = $sformatf("job %0d: the model uses bits 15:8 of a list-8 word", k);
+      return;
+    end
+    foreach (list[k].exp_rec[i]) if (list[k].exp_rec[i].reran) reruns++;
+  end
+  $display("%s: %0d reruns in the model records", test_name, reruns);
+  if (env.adaptive_en && reruns == 0) begin
+    why = $sformatf("%s: no rerun in the model records, so the rerun test is not exercised",
+                    env.vec_path);
+    return;
+  end
+  env.memory_for_bound();
+  env.run_jobs(list, 64, test_name);
+endtask
+
 task automatic run_line_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -1320,6 +1365,7 @@ task automatic run_line_test(string name, output bit handled, output string why)
     "rerun_last": test_rerun_last(why);
     "margin_rerun": test_margin_rerun(why);
     "line_reset_words": test_line_reset_words(why);
+    "line8_unused": test_line8_unused(why);
     "abort_depth", "abort_depth36": test_abort_depth_levels(why);
     default: handled = 1'b0;
   endcase

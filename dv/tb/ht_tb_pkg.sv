@@ -416,6 +416,14 @@ package ht_tb_pkg;
     return cycles;
   endfunction
 
+  // reserved bits of the staging words outside the line words
+  function automatic logic [31:0] reserved_bits(int w);
+    if (w == JW_LLR_HI) return 32'hFFFF_FF00;
+    if (w == JW_SIZE) return 32'hFFFF_F8C0;
+    if (w >= JW_CAND && w < JW_CAND + CAND_MAX) return 32'hFF80_E000;
+    return 32'h0;
+  endfunction
+
   function automatic cand_word_t make_cand(int first_cce, int level, int a);
     cand_word_t c;
     c = '0;

@@ -651,6 +651,508 @@ task automatic test_shared_beat_error(output string why);
   if (env.irq_error_seen == 0) tb_error("ERROR never read set");
 endtask
 
+// Reset alone with every register away from its reset value: both interrupt bits set and enabled,
+// statistics loaded, the ring moved above 4 GB with all three indices off zero, a job waiting for
+// ring room and a tail slot half staged. A doorbell is presented in the first cycle after it.
+task automatic test_reset_registers(output string why);
+  localparam logic [AXI_ADDR_W-1:0] RING_HIGH = 40'h5A_0012_3450;
+  job_c first;
+  job_c decoded;
+  job_c waiting;
+  job_c after;
+  logic [31:0] value;
+  logic [1:0] resp;
+  int releases_before;
+  logic [AXIL_ADDR_W-1:0] cleared[$];
+  int head_words[4];
+  why = "";
+  head_words = '{JW_LLR_LO, JW_LLR_HI, JW_SIZE, JW_RNTI01};
+  env.set_ring(RING_HIGH, 4);
+  env.set_irq_enable(2'b11);
+  first = env.config_job(1);
+  env.stage_job(first);
+  env.doorbell(first, OKAY, "config-error job");
+  decoded = env.noise_job(2, LLR_AT, 3);
+  env.load_coreset(decoded);
+  env.expect_job(decoded);
+  env.stage_job(decoded);
+  env.doorbell(decoded, OKAY, "decoded job");
+  env.wait_jobs_done(2, 200_000, "jobs before the reset");
+  for (longint g = 0; g < 3; g++) env.check_record(g);
+  env.g_freed_sent = 2;
+  env.reg_write(REG_RING_RD, 32'd2, OKAY, 4'hF, "RING_RD before the reset");
+  env.g_read  = 2;
+  env.g_freed = 2;
+  env.ring_rd = 2;
+  env.note_room();
+
+  // 4 - (3 - 2) leaves three records of room for four
+  waiting = env.config_job(4);
+  env.stage_job(waiting);
+  env.doorbell(waiting, OKAY, "job waiting for room");
+  after = env.config_job(3, 2);
+  foreach (head_words[i]) begin
+    int w;
+    w = head_words[i];
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * w), after.word(w), OKAY, 4'hF, $sformatf(
+                  "word %0d staged before the reset", w));
+  end
+  env.wait_cycles(IRQ_MARGIN + 12);
+  env.expect_status(1, 0, 1, "before the reset");
+  env.reg_expect(REG_IRQ_STATUS, 32'h3, "before the reset: IRQ_STATUS");
+  env.reg_expect(REG_RING_BASE_HI, 32'h5A, "before the reset: RING_BASE_HI");
+  env.reg_expect(REG_RING_WR, 32'd3, "before the reset: RING_WR");
+  env.reg_expect(REG_RING_RSV, 32'd3, "before the reset: RING_RSV");
+  env.reg_read(REG_STAT_PASSES, value);
+  if (value == 0)
+    tb_error("STAT_PASSES reads 0 after a decoded job, the reset would clear nothing");
+  else if (decoded.exp_known && value != decoded.exp_stats.passes)
+    tb_error($sformatf("STAT_PASSES %0d, expected %0d", value, decoded.exp_stats.passes));
+  if (tbif.irq !== 1'b1) tb_error("o_irq low before the reset with both bits set and enabled");
+  if (errors > 0) return;
+
+  // o_irq must drop in the first reset cycle
+  @(negedge clk);
+  tbif.rst_n <= 1'b0;
+  env.host.abort();
+  env.mem.b_hold = 1'b0;
+  for (int c = 0; c < 4; c++) begin
+    @(posedge clk);
+    if (tbif.irq !== 1'b0) tb_error($sformatf("o_irq high in reset cycle %0d", c));
+  end
+
+  // nothing is staged and the ring size is 0, so the doorbell is refused
+  @(negedge clk);
+  tbif.rst_n <= 1'b1;
+  env.env_clear();
+  releases_before = first_releases;
+  env.host.write(REG_DOORBELL, 32'h1, 4'hF, resp, 0);
+  if (first_releases != releases_before + 1) tb_error("the release was not seen");
+  else if (!first_aw_taken) tb_error("doorbell address not taken in the first cycle after reset");
+  if (resp !== SLVERR)
+    tb_error($sformatf(
+             "doorbell in the first cycle answered %s, expected SLVERR", env.resp_name(resp)));
+  env.wait_cycles(300);
+  if (env.g_issued != 0) tb_error("record written after the reset");
+  env.reg_expect(REG_ID, ID_VALUE, "after the reset: ID");
+  cleared = '{
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_RING_BASE_LO,
+      REG_RING_BASE_HI,
+      REG_RING_SIZE,
+      REG_RING_WR,
+      REG_RING_RD,
+      REG_RING_RSV,
+      REG_STAT_PASSES,
+      REG_STAT_RERUNS,
+      REG_STAT_ABORTS,
+      REG_STAT_DEPTH
+  };
+  foreach (cleared[i]) env.reg_expect(cleared[i], 32'h0, "after the reset");
+  if (tbif.irq !== 1'b0) tb_error("o_irq high after the reset");
+
+  // the words staged before the reset no longer count
+  env.set_ring(RING_AT, 8);
+  env.set_irq_enable(2'b11);
+  for (int i = 0; i < after.count(); i++)
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * (JW_CAND + i)), after.word(JW_CAND + i));
+  env.doorbell(null, SLVERR, "only candidate words written since the reset");
+  foreach (head_words[i])
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * head_words[i]), after.word(head_words[i]));
+  env.doorbell(after, OKAY, "job staged again after the reset");
+  env.drain_ring(env.g_total, "job after the reset");
+  env.check_quiet(test_name);
+endtask
+
+// every word offset of the register port: mapped registers answer OKAY, the staging window reads
+// zero, everything else answers DECERR on both channels and a write there changes nothing
+task automatic test_map_scan(output string why);
+  job_c job;
+  logic [31:0] data;
+  logic [AXIL_ADDR_W-1:0] regs[$];
+  int unmapped;
+  why = "";
+  regs = '{
+      REG_ID,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_DOORBELL,
+      REG_RING_BASE_LO,
+      REG_RING_BASE_HI,
+      REG_RING_SIZE,
+      REG_RING_WR,
+      REG_RING_RD,
+      REG_RING_RSV,
+      REG_STAT_PASSES,
+      REG_STAT_RERUNS,
+      REG_STAT_ABORTS,
+      REG_STAT_DEPTH
+  };
+  env.set_ring(RING_AT, 16);
+  env.set_irq_enable(2'b01);
+  job = env.config_job(6, 4);
+  job.base = 40'h9A_8765_4320;
+  env.stage_job(job);
+  unmapped = 0;
+  for (int w = 0; w < 1024; w++) begin
+    logic [AXIL_ADDR_W-1:0] addr;
+    int slot_word;
+    addr = AXIL_ADDR_W'(4 * w);
+    slot_word = (int'(addr) - int'(REG_JOB_BASE)) / 4;
+    if (addr inside {regs}) continue;
+    if (addr >= REG_JOB_BASE && slot_word < SLOT_WORDS && slot_word != JW_RESERVED) begin
+      env.reg_expect(addr, 32'h0, $sformatf("staged job word %0d", slot_word));
+    end else begin
+      unmapped++;
+      env.reg_read(addr, data, DECERR, "unmapped read");
+      env.reg_write(addr, 32'hFFFF_FFFF, DECERR, 4'hF, "unmapped write");
+    end
+    if (errors > 0) return;
+  end
+  $display("%s: %0d unmapped offsets", test_name, unmapped);
+  if (unmapped != 1024 - regs.size() - (SLOT_WORDS - 1))
+    tb_error($sformatf("%0d unmapped offsets scanned", unmapped));
+
+  // the registers and the staged job are as before
+  env.reg_expect(REG_ID, ID_VALUE, "ID after the scan");
+  env.reg_expect(REG_DOORBELL, 32'h0, "DOORBELL after the scan");
+  env.reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after the scan");
+  env.reg_expect(REG_IRQ_ENABLE, 32'h1, "IRQ_ENABLE after the scan");
+  env.reg_expect(REG_RING_BASE_LO, RING_AT[31:0], "RING_BASE_LO after the scan");
+  env.reg_expect(REG_RING_BASE_HI, 32'(RING_AT[39:32]), "RING_BASE_HI after the scan");
+  env.reg_expect(REG_RING_SIZE, 32'd16, "RING_SIZE after the scan");
+  env.reg_expect(REG_STAT_PASSES, 32'h0, "STAT_PASSES after the scan");
+  env.check_quiet("after the scan");
+  env.doorbell(job, OKAY, "job staged before the scan");
+  env.drain_ring(env.g_total, "job staged before the scan");
+  env.reg_expect(REG_RING_RSV, 32'd6, "RING_RSV after the job");
+  env.check_quiet(test_name);
+endtask
+
+// reserved bits set in every ring register and staging word that has them
+task automatic test_reserved_bits(output string why);
+  job_c list[$];
+  job_c job;
+  load_vector_list(list, why);
+  if (why != "") return;
+
+  // ring registers take their fields alone
+  env.reg_write(REG_RING_SIZE, 32'hFFFF_0010, OKAY, 4'hF, "RING_SIZE with bits 31:16 set");
+  env.reg_expect(REG_RING_SIZE, 32'h0000_0010, "RING_SIZE with bits 31:16 set");
+  env.reg_write(REG_RING_BASE_LO, RING_AT[31:0] | 32'hF, OKAY, 4'hF, "RING_BASE_LO with bits 3:0");
+  env.reg_write(REG_RING_BASE_HI, 32'hFFFF_FF00 | 32'(RING_AT[39:32]), OKAY, 4'hF,
+                "RING_BASE_HI with bits 31:8 set");
+  env.reg_expect(REG_RING_BASE_LO, RING_AT[31:0], "RING_BASE_LO");
+  env.reg_expect(REG_RING_BASE_HI, 32'(RING_AT[39:32]), "RING_BASE_HI");
+  env.ring_base = RING_AT;
+  env.ring_size = 16;
+  env.ring_restart();
+  env.set_irq_enable(2'b11);
+  env.run_config_job(env.config_job(3), "first job");
+  job = env.config_job(5);
+  env.stage_job(job);
+  env.doorbell(job, OKAY, "second job");
+  env.wait_jobs_done(2, 100_000, "second job");
+  for (longint g = 3; g < 8; g++) env.check_record(g);
+  env.g_freed_sent = 8;
+  env.reg_write(REG_RING_RD, 32'hABCD_0006, OKAY, 4'hF, "RING_RD 6 with bits 31:16 set");
+  env.reg_expect(REG_RING_RD, 32'd6, "RING_RD with bits 31:16 set");
+  env.reg_write(REG_RING_RD, 32'h8000_0008, OKAY, 4'hF, "RING_RD 8 with bit 31 set");
+  env.reg_expect(REG_RING_RD, 32'd8, "RING_RD with bit 31 set");
+  env.g_read  = 8;
+  env.g_freed = 8;
+  env.ring_rd = 8;
+
+  // refused sizes write nothing and leave the indices
+  env.reg_write(REG_RING_SIZE, 32'h0, SLVERR, 4'hF, "ring size 0 with the indices at 8");
+  env.reg_write(REG_RING_SIZE, 32'h8001, SLVERR, 4'hF, "ring size 32769 with the indices at 8");
+  env.reg_write(REG_RING_SIZE, 32'hFFFF_0000, SLVERR, 4'hF, "ring size field 0, bits 31:16 set");
+  env.reg_expect(REG_RING_SIZE, 32'd16, "RING_SIZE after refused sizes");
+  env.check_quiet("after refused sizes");
+  env.reg_write(REG_IRQ_STATUS, 32'h3);
+
+  // the jobs of the vector file with every reserved bit of their staging words set
+  env.memory_for_bound();
+  env.stage_reserved = 1'b1;
+  env.run_jobs(list, 64, test_name);
+  env.stage_reserved = 1'b0;
+  if (env.found_seen == 0) tb_error("no record found");
+endtask
+
+// write errors on the records of a job that has no config or bus error: ERROR is set by the
+// write responses alone, and the next job without errors sets DONE alone
+task automatic test_write_error_only(output string why);
+  job_c list[$];
+  job_c jobs[$];
+  job_c copy;
+  logic [AXI_ADDR_W-1:0] slot;
+  int count;
+  load_vector_list(list, why);
+  if (why != "") return;
+  copy = new list[0];
+  jobs.push_back(list[0]);
+  jobs.push_back(copy);
+  count = list[0].count();
+  env.memory_for_bound();
+  env.load_jobs(jobs);
+  if (jobs[0].exp_error || count < 4) begin
+    why = $sformatf("%s: job 0 needs 4 candidates and no config or bus error", env.vec_path);
+    return;
+  end
+  env.set_ring(RING_FAR, 64);
+  env.set_irq_enable(2'b11);
+  slot = RING_FAR + AXI_ADDR_W'(RECORD_BYTES * 1);
+  env.mem.add_write_error(slot, slot + 15, SLVERR);
+  slot = RING_FAR + AXI_ADDR_W'(RECORD_BYTES * (count - 1));
+  env.mem.add_write_error(slot, slot + 15, DECERR);
+
+  for (int k = 0; k < 2; k++) begin
+    string what;
+    what = $sformatf("job %0d", k);
+    env.stage_job(jobs[k]);
+    env.doorbell(jobs[k], OKAY, what);
+    env.wait_jobs_done(k + 1, 2_000_000, what);
+    env.wait_cycles(IRQ_MARGIN);
+    env.reg_expect(REG_IRQ_STATUS, (k == 0) ? 32'h3 : 32'h1, {what, ": IRQ_STATUS"});
+    env.reg_expect(REG_RING_WR, 32'(count * (k + 1)), {what, ": RING_WR"});
+    if (jobs[k].exp_known) begin
+      env.reg_expect(REG_STAT_PASSES, jobs[k].exp_stats.passes, {what, ": STAT_PASSES"});
+      env.reg_expect(REG_STAT_DEPTH, jobs[k].exp_stats.depth, {what, ": STAT_DEPTH"});
+    end
+    env.reg_write(REG_IRQ_STATUS, 32'h3);
+    for (longint g = env.g_read; g < env.g_total; g++) env.check_record(g);
+    env.check_sent(jobs[k], k);
+    env.g_freed_sent = env.g_total;
+    env.reg_write(REG_RING_RD, 32'(env.ring_index(env.g_total)), OKAY, 4'hF, {what, ": RING_RD"});
+    env.g_read  = env.g_total;
+    env.g_freed = env.g_total;
+    env.ring_rd = env.ring_index(env.g_total);
+  end
+  if (env.rec_resp[1] != SLVERR || env.rec_resp[longint'(count-1)] != DECERR)
+    tb_error($sformatf(
+             "records 1 and %0d answered %s and %s",
+             count - 1,
+             env.resp_name(
+                 env.rec_resp[1]
+             ),
+             env.resp_name(
+                 env.rec_resp[longint'(count-1)]
+             )
+             ));
+  if (!jobs[0].write_error || jobs[1].write_error) tb_error("write errors not where they were set");
+  env.check_quiet(test_name);
+endtask
+
+// statistics are loaded at job done, and a job with no decoding pass loads zero
+task automatic test_stats_load(output string why);
+  job_c decoded;
+  job_c invalid;
+  job_c errored;
+  logic [AXI_ADDR_W-1:0] errored_at;
+  why = "";
+  env.set_ring(RING_AT, 32);
+  env.set_irq_enable(2'b11);
+  for (int round = 0; round < 2; round++) begin
+    job_c  none;
+    string what;
+    decoded = env.noise_job(3, LLR_AT, 11 + round);
+    env.load_coreset(decoded);
+    env.expect_job(decoded);
+    env.run_config_job(decoded, "decoded job");
+    if (!decoded.exp_known) begin
+      why = "no reference model";
+      return;
+    end
+    expect_stats(decoded.exp_stats, "after the decoded job");
+    if (decoded.exp_stats.passes == 0) tb_error("the decoded job made no pass");
+
+    // no candidate decoded: every one a config error, or every one on an errored CCE
+    if (round == 0) begin
+      what = "job of config errors";
+      invalid = env.config_job(4);
+      none = invalid;
+    end else begin
+      what = "job of bus errors";
+      errored_at = LLR_AT + 40'h10_0000;
+      errored = env.noise_job(3, errored_at, 21);
+      env.load_coreset(errored);
+      env.mem.add_read_error(errored_at, errored_at + AXI_ADDR_W'(32 * CCE_BYTES), SLVERR);
+      env.mark_cce_errors(errored, errored_at, errored_at + AXI_ADDR_W'(32 * CCE_BYTES));
+      env.expect_job(errored);
+      none = errored;
+    end
+    if (REF_MODEL) void'(env.ref_job(none));
+    env.mem.b_hold = 1'b1;
+    env.stage_job(none);
+    env.doorbell(none, OKAY, what);
+    env.wait_b_waiting(what);
+    env.wait_cycles(100);
+    expect_stats(decoded.exp_stats, {what, " running"});
+    env.release_b();
+    env.drain_ring(env.g_total, what);
+    env.wait_jobs_done(2 * round + 2, 10_000, what);
+    env.wait_cycles(IRQ_MARGIN);
+    expect_stats(none.exp_stats, {what, " done"});
+    if (none.exp_stats != '0) tb_error($sformatf("%s: the model counts passes", what));
+  end
+  env.check_quiet(test_name);
+endtask
+
+task automatic expect_stats(job_stats_t want, string what);
+  env.reg_expect(REG_STAT_PASSES, want.passes, {what, ": STAT_PASSES"});
+  env.reg_expect(REG_STAT_RERUNS, want.reruns, {what, ": STAT_RERUNS"});
+  env.reg_expect(REG_STAT_ABORTS, want.aborts, {what, ": STAT_ABORTS"});
+  env.reg_expect(REG_STAT_DEPTH, want.depth, {what, ": STAT_DEPTH"});
+endtask
+
+// Two writes presented back to back with BREADY low for 16 cycles, so the second address and
+// data wait behind the first response or are taken beside it. The responses return in order.
+task automatic write_pair(logic [AXIL_ADDR_W-1:0] first_addr, logic [31:0] first_data,
+                          logic [AXIL_ADDR_W-1:0] second_addr, logic [31:0] second_data,
+                          output logic [1:0] resp[2]);
+  int aw_taken;
+  int w_taken;
+  int answered;
+  int waited;
+  int second_at;
+  int first_answer_at;
+  while (env.host.write_busy) @(posedge clk);
+  env.host.write_busy = 1'b1;
+  @(negedge clk);
+  tbif.axil_bready  <= 1'b0;
+  tbif.axil_awaddr  <= first_addr;
+  tbif.axil_awprot  <= 3'b000;
+  tbif.axil_awvalid <= 1'b1;
+  tbif.axil_wdata   <= first_data;
+  tbif.axil_wstrb   <= 4'hF;
+  tbif.axil_wvalid  <= 1'b1;
+  aw_taken        = 0;
+  w_taken         = 0;
+  answered        = 0;
+  waited          = 0;
+  resp            = '{2'bxx, 2'bxx};
+  second_at       = -1;
+  first_answer_at = -1;
+  while (answered < 2 && waited < 2000) begin
+    bit aw_hs;
+    bit w_hs;
+    @(posedge clk);
+    aw_hs = tbif.axil_awvalid && tbif.axil_awready;
+    w_hs  = tbif.axil_wvalid && tbif.axil_wready;
+    if (tbif.axil_bvalid && tbif.axil_bready) begin
+      if (answered == 0) first_answer_at = waited;
+      resp[answered++] = tbif.axil_bresp;
+    end
+    @(negedge clk);
+    if (aw_hs) begin
+      aw_taken++;
+      if (aw_taken == 2) second_at = waited;
+      if (aw_taken == 1) tbif.axil_awaddr <= second_addr;
+      else tbif.axil_awvalid <= 1'b0;
+    end
+    if (w_hs) begin
+      w_taken++;
+      if (w_taken == 1) tbif.axil_wdata <= second_data;
+      else tbif.axil_wvalid <= 1'b0;
+    end
+    waited++;
+    tbif.axil_bready <= (waited > 16);
+  end
+  tbif.axil_bready <= 1'b0;
+  env.host.write_busy = 1'b0;
+  $display("%s: second address taken in cycle %0d of the pair, first response in cycle %0d",
+           test_name, second_at, first_answer_at);
+  if (answered < 2) tb_error($sformatf("%0d of two pipelined writes answered", answered));
+endtask
+
+function automatic bit pair_is(logic [1:0] resp[2], logic [1:0] first, logic [1:0] second,
+                               string what);
+  if (resp[0] === first && resp[1] === second) return 1'b1;
+  tb_error($sformatf(
+           "%s: answered %s and %s, expected %s and %s",
+           what,
+           env.resp_name(
+               resp[0]
+           ),
+           env.resp_name(
+               resp[1]
+           ),
+           env.resp_name(
+               first
+           ),
+           env.resp_name(
+               second
+           )
+           ));
+  return 1'b0;
+endfunction
+
+// staging writes, doorbells and ring writes pipelined on the register port take effect in the
+// order of their write responses
+task automatic test_axil_pipelined(output string why);
+  job_c job;
+  job_c next;
+  logic [1:0] resp[2];
+  why = "";
+  env.set_ring(RING_AT, 8);
+  env.set_irq_enable(2'b11);
+
+  // a doorbell ahead of a size write: the job is queued, so the size is refused
+  env.mem.b_hold = 1'b1;
+  job = env.config_job(5);
+  env.stage_job(job);
+  write_pair(REG_DOORBELL, 32'h1, REG_RING_SIZE, 32'd4, resp);
+  if (pair_is(resp, OKAY, SLVERR, "doorbell, then ring size")) env.accept_job(job);
+  env.reg_expect(REG_RING_SIZE, 32'd8, "RING_SIZE after the refused size");
+  env.release_b();
+  env.drain_ring(env.g_total, "job ahead of the size write");
+  env.wait_jobs_done(1, 100_000, "job ahead of the size write");
+
+  // a size write ahead of a doorbell: the doorbell is judged against the new size
+  job = env.config_job(5);
+  env.stage_job(job);
+  write_pair(REG_RING_SIZE, 32'd4, REG_DOORBELL, 32'h1, resp);
+  if (pair_is(resp, OKAY, SLVERR, "ring size, then doorbell")) begin
+    env.ring_size = 4;
+    env.ring_restart();
+  end
+  env.reg_expect(REG_RING_SIZE, 32'd4, "RING_SIZE after the size write");
+  env.check_quiet("size write ahead of a refused doorbell");
+
+  // the last staging word ahead of the doorbell belongs to the job, whose count is 0 before it
+  env.set_ring(RING_AT, 8);
+  job = env.config_job(3, 2);
+  env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), 32'h0);
+  for (int w = 0; w < JW_CAND + job.count(); w++) begin
+    if (w == JW_SIZE || w == JW_RNTI23 || (w >= JW_LINE && w <= JW_RESERVED)) continue;
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * w), job.word(w));
+  end
+  write_pair(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), job.word(JW_SIZE), REG_DOORBELL, 32'h1,
+             resp);
+  if (pair_is(resp, OKAY, OKAY, "JOB_SIZE, then doorbell")) env.accept_job(job);
+  env.drain_ring(env.g_total, "job completed by the write ahead of its doorbell");
+
+  // a staging write behind the doorbell belongs to the next job
+  job  = env.config_job(4);
+  next = env.config_job(1);
+  env.stage_job(job);
+  write_pair(REG_DOORBELL, 32'h1, REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE),
+             resp);
+  if (pair_is(resp, OKAY, OKAY, "doorbell, then JOB_SIZE")) env.accept_job(job);
+  env.drain_ring(env.g_total, "job ahead of the next staging write");
+  env.doorbell(null, SLVERR, "next job with only JOB_SIZE written");
+  env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), next.word(JW_LLR_LO));
+  env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_HI), next.word(JW_LLR_HI));
+  env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_RNTI01), next.word(JW_RNTI01));
+  env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_CAND), next.word(JW_CAND));
+  env.doorbell(next, OKAY, "next job");
+  env.drain_ring(env.g_total, "next job");
+  env.check_quiet(test_name);
+endtask
+
 task automatic run_port_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -667,10 +1169,17 @@ task automatic run_port_test(string name, output bit handled, output string why)
     "ring_rd_race": test_ring_rd_race(why);
     "llr_min": test_llr_min(why);
     "shared_beat_error": test_shared_beat_error(why);
+    "reset_registers": test_reset_registers(why);
+    "map_scan": test_map_scan(why);
+    "reserved_bits": test_reserved_bits(why);
+    "write_error_only": test_write_error_only(why);
+    "stats_load": test_stats_load(why);
+    "axil_pipelined": test_axil_pipelined(why);
     default: handled = 1'b0;
   endcase
   if (handled && why == "" && errors == 0 && !REF_MODEL &&
       (name inside {"ready_after_valid", "response_ids", "target36_found", "llr_min",
-                    "shared_beat_error"}))
+                    "shared_beat_error", "reset_registers", "reserved_bits", "write_error_only",
+                    "stats_load"}))
     why = "no reference model";
 endtask
