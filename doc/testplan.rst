@@ -960,6 +960,26 @@ open, on both builds. Records are checked as in the decode tests.
        must read 3 and ``RING_WR`` must count every record. The same job then
        runs again without an error and must set ``DONE`` alone. The
        statistics of each job are checked.
+   * - ``axil_pipelined``
+     - none
+     - Two writes presented back to back with ``BREADY`` held low for 16
+       cycles, so the second waits behind the first response or is taken
+       beside it: a doorbell ahead of a ``RING_SIZE`` write (the job is
+       queued, so the size is refused), a ``RING_SIZE`` write ahead of a
+       doorbell (taken, and the doorbell is refused by the new size), the
+       ``JOB_SIZE`` that completes a job ahead of its doorbell (both taken),
+       and a doorbell ahead of a ``JOB_SIZE`` write, which must belong to the
+       next job. Both responses must come back in order.
+   * - ``staging_race``
+     - none
+     - 26 trials with four jobs of one config-error candidate holding every
+       slot through their held write responses. The responses are let go from
+       20 cycles before to 5 cycles after a ``JOB_SIZE`` staging write is
+       presented. A write answered ``OKAY`` must have its response after
+       that of the oldest job, and the doorbell after the other words must
+       then be taken. After a write answered ``SLVERR`` the doorbell must be
+       refused, because the word was not marked written, until ``JOB_SIZE``
+       is written again. Both answers must occur.
    * - ``stats_load``
      - none
      - A decoded noise job loads the statistics of the model. A job of

@@ -1153,6 +1153,90 @@ task automatic test_axil_pipelined(output string why);
   env.check_quiet(test_name);
 endtask
 
+// A staging write presented while the write responses of four held jobs are let go, from 20
+// cycles before it to 5 after. With every slot held it must be refused and mark nothing written,
+// and it may be taken only once the oldest job's last response has returned.
+task automatic test_staging_race(output string why);
+  int taken;
+  int refused;
+  why = "";
+  taken = 0;
+  refused = 0;
+  env.set_ring(RING_AT, 64);
+  env.set_irq_enable(2'b00);
+  env.mem.set_low_pct(0);
+  env.mem.b_delay = 0;
+  for (int trial = 0; trial < 26; trial++) begin
+    job_c next;
+    logic [1:0] resp;
+    logic [31:0] status;
+    longint first_record;
+    longint landed;
+    string what;
+    what = $sformatf("trial %0d", trial);
+    first_record = env.g_total;
+    env.mem.b_hold = 1'b1;
+    for (int n = 0; n < SLOTS; n++) begin
+      job_c held;
+      held = env.config_job(1, 1 + n);
+      env.stage_job(held);
+      env.doorbell(held, OKAY, {what, ": held job"});
+    end
+    env.wait_b_waiting(what);
+    env.reg_read(REG_STATUS, status);
+    if (status[2:0] != 3'(SLOTS)) begin
+      tb_error($sformatf("%s: STATUS %08h, the queue is not full", what, status));
+      return;
+    end
+    next = env.config_job(1, 2);
+    fork
+      begin
+        env.wait_cycles(trial);
+        @(negedge clk);
+        env.mem.b_hold = 1'b0;
+      end
+      begin
+        env.wait_cycles(20);
+        env.host.write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE), 4'hF, resp, 0);
+      end
+    join
+    env.wait_until_done(first_record + SLOTS, what);
+    landed = env.rec_done_cycle[first_record];
+    $display("%s: %s, staging write answered %s at %0d, oldest job answered at %0d", test_name,
+             what, env.resp_name(resp), env.host.last_b_cycle, landed);
+
+    // the other words, then the doorbell, which needs JOB_SIZE written
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), next.word(JW_LLR_LO));
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_HI), next.word(JW_LLR_HI));
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_RNTI01), next.word(JW_RNTI01));
+    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_CAND), next.word(JW_CAND));
+    if (resp === OKAY) begin
+      taken++;
+      if (landed > env.host.last_b_cycle)
+        tb_error($sformatf(
+                 "%s: staging write answered OKAY at %0d before the oldest job was answered at %0d",
+                 what,
+                 env.host.last_b_cycle,
+                 landed
+                 ));
+      env.doorbell(next, OKAY, {what, ": doorbell after a taken staging write"});
+    end else if (resp === SLVERR) begin
+      refused++;
+      env.doorbell(null, SLVERR, {what, ": doorbell after a refused staging write"});
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE));
+      env.doorbell(next, OKAY, {what, ": doorbell with JOB_SIZE written again"});
+    end else begin
+      tb_error($sformatf("%s: staging write answered %s", what, env.resp_name(resp)));
+    end
+    env.drain_ring(env.g_total, what);
+    env.wait_jobs_done(env.jobs.size(), 10_000, what);
+    if (errors > 0) return;
+  end
+  $display("%s: %0d staging writes taken, %0d refused", test_name, taken, refused);
+  if (taken == 0 || refused == 0) tb_error("the race did not give both answers");
+  env.check_quiet(test_name);
+endtask
+
 task automatic run_port_test(string name, output bit handled, output string why);
   handled = 1'b1;
   why = "";
@@ -1175,6 +1259,7 @@ task automatic run_port_test(string name, output bit handled, output string why)
     "write_error_only": test_write_error_only(why);
     "stats_load": test_stats_load(why);
     "axil_pipelined": test_axil_pipelined(why);
+    "staging_race": test_staging_race(why);
     default: handled = 1'b0;
   endcase
   if (handled && why == "" && errors == 0 && !REF_MODEL &&
