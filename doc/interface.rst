@@ -249,7 +249,10 @@ answered SLVERR with nothing queued otherwise:
 Candidates are checked when they are decoded, not at the doorbell. A queued job
 starts when the jobs before it have started and the ring has room for all its
 records. A running job keeps its slot until the write response of its last
-record has returned.
+record has returned. A staging write or doorbell finds that slot free when
+the later of its address and data handshakes comes no earlier than the cycle
+before the handshake of that write response, and finds it still held when
+both of its handshakes come earlier.
 
 The queue serves one AXI4-Lite write at a time, so staging writes and doorbells
 take effect in the order of their write responses. A staging write that is
