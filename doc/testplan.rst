@@ -36,8 +36,10 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
      - ``ht_tb_env_pkg.sv`` (``host_c``)
      - Write with strobes and read, each with random gaps before the address,
        data and response handshakes (AW before W, W before AW or both
-       together). Any ``AxPROT`` can be given. The response ready rises
-       after the last address or data handshake and the drawn gap. With a
+       together). Any ``AxPROT`` can be given, and a write can raise
+       ``WVALID`` a set number of cycles after ``AWVALID``. The response
+       ready rises after the last address or data handshake and the drawn
+       gap. With a
        ready-ahead share (``+HOST_AHEAD=P``, default 50), an access raises
        ``BREADY`` or ``RREADY`` with its address instead, with probability
        P %, so the ready is already high when the address is taken. The
@@ -972,14 +974,18 @@ open, on both builds. Records are checked as in the decode tests.
        next job. Both responses must come back in order.
    * - ``staging_race``
      - none
-     - 26 trials with four jobs of one config-error candidate holding every
-       slot through their held write responses. The responses are let go from
-       20 cycles before to 5 cycles after a ``JOB_SIZE`` staging write is
-       presented. A write answered ``OKAY`` must have its response after
-       that of the oldest job, and the doorbell after the other words must
-       then be taken. After a write answered ``SLVERR`` the doorbell must be
-       refused, because the word was not marked written, until ``JOB_SIZE``
-       is written again. Both answers must occur.
+     - 36 trials with four jobs of one config-error candidate holding every
+       slot through their held write responses. A ``JOB_SIZE`` staging write
+       is presented with ``WVALID`` 0, 1 or 2 cycles after ``AWVALID``, and
+       the responses are let go so that its later handshake comes from 7
+       cycles before the ``B`` handshake of the oldest job's record to 4
+       cycles after it, one trial at each offset and data lag. The write must
+       be answered ``OKAY`` when its later handshake comes no earlier than the
+       cycle before that ``B`` handshake and ``SLVERR`` otherwise. Every offset
+       from 4 before to 2 after must be reached at every data lag. After a
+       taken write the doorbell after the other words must be taken. After a
+       refused write it must be refused, because the word was not marked
+       written, until ``JOB_SIZE`` is written again.
    * - ``stats_load``
      - none
      - A decoded noise job loads the statistics of the model. A job of

@@ -86,9 +86,11 @@ package ht_tb_env_pkg;
       vif.axil_rready  <= 1'b0;
     endfunction
 
-    // with no gaps the valids are up from the call to the next edge
+    // With no gaps the valids are up from the call to the next edge. A data lag raises WVALID
+    // that many cycles after the address would be raised.
     task write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb,
-               output logic [1:0] resp, input int gaps = -1, input logic [2:0] prot = 3'b000);
+               output logic [1:0] resp, input int gaps = -1, input logic [2:0] prot = 3'b000,
+               input int data_lag = 0);
       int aw_gap;
       int w_gap;
       int b_gap;
@@ -99,7 +101,7 @@ package ht_tb_env_pkg;
       write_busy = 1'b1;
       last_aborted = 1'b0;
       aw_gap = (gaps < 0) ? draw_gap() : gaps;
-      w_gap = (gaps < 0) ? draw_gap() : gaps;
+      w_gap = ((gaps < 0) ? draw_gap() : gaps) + data_lag;
       b_gap = (gaps < 0) ? draw_gap() : gaps;
       ahead = draw_ahead();
       b_gap = ahead ? 0 : b_gap;

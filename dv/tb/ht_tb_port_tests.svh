@@ -1153,86 +1153,155 @@ task automatic test_axil_pipelined(output string why);
   env.check_quiet(test_name);
 endtask
 
-// A staging write presented while the write responses of four held jobs are let go, from 20
-// cycles before it to 5 after. With every slot held it must be refused and mark nothing written,
-// and it may be taken only once the oldest job's last response has returned.
+// A JOB_SIZE staging write raced against the slot that the oldest of four held jobs frees. The
+// held write responses are let go at a swept cycle, so that the later handshake of the write
+// falls from 7 cycles before the response of the oldest job's record to 4 after it, with WVALID
+// raised 0, 1 or 2 cycles after AWVALID. The write must be taken when its later handshake comes
+// no earlier than the cycle before that response, and refused otherwise.
 task automatic test_staging_race(output string why);
+  localparam int OffsetMin = -7;
+  localparam int OffsetMax = 4;
+  localparam int LagMax = 2;
+  localparam int PresentAt = 12;
+  localparam int CoverMin = -4;
+  localparam int CoverMax = 2;
   int taken;
   int refused;
+  int trials;
+  int wrong;
+  string first_wrong;
+  int hits[LagMax+1][OffsetMax-OffsetMin+1];
   why = "";
   taken = 0;
   refused = 0;
+  trials = 0;
+  wrong = 0;
+  first_wrong = "";
+  foreach (hits[l, o]) hits[l][o] = 0;
   env.set_ring(RING_AT, 64);
   env.set_irq_enable(2'b00);
   env.mem.set_low_pct(0);
   env.mem.b_delay = 0;
-  for (int trial = 0; trial < 26; trial++) begin
-    job_c next;
-    logic [1:0] resp;
-    logic [31:0] status;
-    longint first_record;
-    longint landed;
-    string what;
-    what = $sformatf("trial %0d", trial);
-    first_record = env.g_total;
-    env.mem.b_hold = 1'b1;
-    for (int n = 0; n < SLOTS; n++) begin
-      job_c held;
-      held = env.config_job(1, 1 + n);
-      env.stage_job(held);
-      env.doorbell(held, OKAY, {what, ": held job"});
-    end
-    env.wait_b_waiting(what);
-    env.reg_read(REG_STATUS, status);
-    if (status[2:0] != 3'(SLOTS)) begin
-      tb_error($sformatf("%s: STATUS %08h, the queue is not full", what, status));
-      return;
-    end
-    next = env.config_job(1, 2);
-    fork
-      begin
-        env.wait_cycles(trial);
-        @(negedge clk);
-        env.mem.b_hold = 1'b0;
-      end
-      begin
-        env.wait_cycles(20);
-        env.host.write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE), 4'hF, resp, 0);
-      end
-    join
-    env.wait_until_done(first_record + SLOTS, what);
-    landed = env.rec_done_cycle[first_record];
-    $display("%s: %s, staging write answered %s at %0d, oldest job answered at %0d", test_name,
-             what, env.resp_name(resp), env.host.last_b_cycle, landed);
+  for (int lag = 0; lag <= LagMax; lag++) begin
+    for (int target = OffsetMin; target <= OffsetMax; target++) begin
+      job_c held[SLOTS];
+      job_c next;
+      logic [1:0] resp;
+      logic [1:0] expected;
+      logic [31:0] status;
+      longint address_at;
+      longint data_at;
+      longint later;
+      longint freed_at;
+      int release_at;
+      string what;
+      what = $sformatf("data lag %0d, target offset %0d", lag, target);
+      trials++;
 
-    // the other words, then the doorbell, which needs JOB_SIZE written
-    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), next.word(JW_LLR_LO));
-    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_HI), next.word(JW_LLR_HI));
-    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_RNTI01), next.word(JW_RNTI01));
-    env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_CAND), next.word(JW_CAND));
-    if (resp === OKAY) begin
-      taken++;
-      if (landed > env.host.last_b_cycle)
-        tb_error($sformatf(
-                 "%s: staging write answered OKAY at %0d before the oldest job was answered at %0d",
-                 what,
-                 env.host.last_b_cycle,
-                 landed
-                 ));
-      env.doorbell(next, OKAY, {what, ": doorbell after a taken staging write"});
-    end else if (resp === SLVERR) begin
-      refused++;
-      env.doorbell(null, SLVERR, {what, ": doorbell after a refused staging write"});
-      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE));
-      env.doorbell(next, OKAY, {what, ": doorbell with JOB_SIZE written again"});
-    end else begin
-      tb_error($sformatf("%s: staging write answered %s", what, env.resp_name(resp)));
+      // four jobs of one config-error candidate, all held at their write responses
+      env.mem.b_hold = 1'b1;
+      for (int n = 0; n < SLOTS; n++) begin
+        held[n] = env.config_job(1, 1 + n);
+        env.stage_job(held[n]);
+        env.doorbell(held[n], OKAY, {what, ": held job"});
+      end
+      env.wait_b_waiting(what);
+      env.reg_read(REG_STATUS, status);
+      if (status[2:0] != 3'(SLOTS)) begin
+        tb_error($sformatf("%s: STATUS %08h, the queue is not full", what, status));
+        return;
+      end
+
+      // The response lands two edges after the release and the address is taken at the edge
+      // after it is raised, so the release cycle below aims at the target offset.
+      next = env.config_job(1, 2);
+      release_at = PresentAt + lag - 1 - target;
+      fork
+        begin
+          env.wait_cycles(release_at);
+          @(negedge clk);
+          env.mem.b_hold = 1'b0;
+        end
+        begin
+          env.wait_cycles(PresentAt);
+          env.host.write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE), 4'hF, resp,
+                         0, 3'b000, lag);
+        end
+      join
+      env.wait_until_done(held[0].g_start + held[0].count(), what);
+      freed_at = held[0].done_cycle;
+      address_at = env.host.last_aw_cycle;
+      data_at = env.host.last_w_cycle;
+      later = (address_at > data_at) ? address_at : data_at;
+
+      // slot rule of the interface
+      expected = (later >= freed_at - 1) ? OKAY : SLVERR;
+      if (data_at - address_at >= 0 && data_at - address_at <= LagMax &&
+          later - freed_at >= OffsetMin && later - freed_at <= OffsetMax)
+        hits[data_at-address_at][later-freed_at-OffsetMin]++;
+      $display(
+          "%s: %s, AW at %0d, W at %0d, oldest job answered at %0d (offset %0d), %s, expected %s",
+          test_name, what, address_at, data_at, freed_at, later - freed_at, env.resp_name(resp),
+          env.resp_name(expected));
+      if (resp !== expected && (resp === OKAY || resp === SLVERR)) begin
+        wrong++;
+        if (first_wrong == "")
+          first_wrong = $sformatf(
+              "AW at %0d and W at %0d against the oldest job's response at %0d answered %s, expected %s",
+              address_at,
+              data_at,
+              freed_at,
+              env.resp_name(
+                  resp
+              ),
+              env.resp_name(
+                  expected
+              )
+          );
+      end
+
+      // the other words, then the doorbell, which needs JOB_SIZE written
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_LO), next.word(JW_LLR_LO));
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_LLR_HI), next.word(JW_LLR_HI));
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_RNTI01), next.word(JW_RNTI01));
+      env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_CAND), next.word(JW_CAND));
+      if (resp === OKAY) begin
+        taken++;
+        env.doorbell(next, OKAY, {what, ": doorbell after a taken staging write"});
+      end else if (resp === SLVERR) begin
+        refused++;
+        env.doorbell(null, SLVERR, {what, ": doorbell after a refused staging write"});
+        env.reg_write(REG_JOB_BASE + AXIL_ADDR_W'(4 * JW_SIZE), next.word(JW_SIZE));
+        env.doorbell(next, OKAY, {what, ": doorbell with JOB_SIZE written again"});
+      end else begin
+        tb_error($sformatf("%s: staging write answered %s", what, env.resp_name(resp)));
+      end
+      env.drain_ring(env.g_total, what);
+      env.wait_jobs_done(env.jobs.size(), 10_000, what);
+      if (errors > 0) return;
     end
-    env.drain_ring(env.g_total, what);
-    env.wait_jobs_done(env.jobs.size(), 10_000, what);
-    if (errors > 0) return;
   end
-  $display("%s: %0d staging writes taken, %0d refused", test_name, taken, refused);
+  $display("%s: %0d trials, %0d staging writes taken, %0d refused, %0d against the slot rule",
+           test_name, trials, taken, refused, wrong);
+
+  if (wrong > 0)
+    tb_error(
+        $sformatf(
+        "%0d of %0d staging writes against the slot rule, first: %s", wrong, trials, first_wrong));
+
+  // every offset of the window at every data lag
+  for (int l = 0; l <= LagMax; l++) begin
+    string line;
+    line = "";
+    for (int o = OffsetMin; o <= OffsetMax; o++) begin
+      line = {line, $sformatf(" %0d:%0d", o, hits[l][o-OffsetMin])};
+    end
+    $display("%s: W %0d cycles after AW, trials by offset%s", test_name, l, line);
+    for (int o = CoverMin; o <= CoverMax; o++) begin
+      if (hits[l][o-OffsetMin] == 0)
+        tb_error($sformatf("no trial with W %0d cycles after AW at offset %0d", l, o));
+    end
+  end
   if (taken == 0 || refused == 0) tb_error("the race did not give both answers");
   env.check_quiet(test_name);
 endtask
