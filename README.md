@@ -215,8 +215,8 @@ ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 | `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was cut off in detailed routing at the end of its session | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 | | | | | | not run | `make pnr PNR_TOP=ht_sclpay` |
 | `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 4,313 | 547 µm² / none | 31% | +45.4 / +666.0 ps | +117.3 / +57.6 ps | 1,696, 339, 227, 6, 0 | passed as a block (M2 to M5), first run 4,310 cells with routing up to M7 | `make pnr PNR_TOP=ht_sclrank` |
-| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,238 | 520 µm² / none | 31% | +272.2 / +503.1 ps | +102.6 / +50.7 ps | 1,153, 102, 52, 0 | passed with routing up to M7, not laid out again as a block (M2 to M5) | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
-| `ht_sclline` | full | 4,002 | 501 µm² / none | 32% | +280.8 / +640.8 ps | +94.9 / +49.0 ps | 620, 60, 38, 0 | passed with routing up to M7, not laid out again as a block (M2 to M5) | `make pnr PNR_TOP=ht_sclline` |
+| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,244 | 522 µm² / none | 31% | +276.3 / +506.2 ps | +107.2 / +52.2 ps | 1,195, 131, 85, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
+| `ht_sclline` | full | 4,005 | 501 µm² / none | 32% | +278.4 / +640.7 ps | +98.5 / +49.8 ps | 616, 39, 24, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclline` |
 | `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,350 / 16,180 µm² before placement | | | | | synthesis (+141.4 ps before placement), floorplan, macro placement, power grid and pin placement passed; the first full run was stopped in global placement at the end of its time | `make pnr PNR_TOP=ht_sclnode` |
 | `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (260,682 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
