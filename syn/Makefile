@@ -46,7 +46,7 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CUR
 # name and flop count of every block, read when a recipe runs
 BLOCK_FLOPS = $(foreach block,$(BLOCKS),$(block) $$(cat $(call unit_work,$(block))/block_flops.txt))
 
-.PHONY: synth gate-flops pin-die layout pnr pnr-check pnr-table power clean flow-home blocks block \
+.PHONY: synth gate-flops pin-die layout stage pnr pnr-check pnr-table power clean flow-home blocks block \
 	abstract FORCE
 
 flow-home:
@@ -109,6 +109,15 @@ layout: flow-home $(PACKAGE_COPY) blocks
 	$(ORFS) synth
 	$(MAKE) --no-print-directory pin-die
 	$(ORFS) finish
+
+# the stock flow up to one of its stages (STAGE=3_3_place_gp), for a trial of a floorplan. The
+# abstracts of the blocks must already be written. A changed die is taken only by stages that
+# are removed first, because the flow does not track pin_die.mk.
+stage: flow-home $(PACKAGE_COPY)
+	@test -n "$(STAGE)" || { echo "STAGE is not set"; exit 1; }
+	$(ORFS) synth
+	$(MAKE) --no-print-directory pin-die
+	$(ORFS) $(RESULTS)/$(STAGE).odb
 
 # routed nets and slack per corner of the final database, then the pass or fail verdict
 pnr-check: flow-home

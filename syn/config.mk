@@ -26,7 +26,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 # source of its blocks, and slang takes each block from its slow-corner model. Read from source, a
 # black box got every parameter, localparam and genvar of the block, which hierarchy -check rejects.
 HT_BLOCKS ?=
-HT_BLOCK_NAMES = $(notdir $(HT_BLOCKS))
+export HT_BLOCK_NAMES = $(notdir $(HT_BLOCKS))
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(HT_BLOCKS))
 export ADDITIONAL_LIBS = $(RAM_LIBS) $(addsuffix _WC.lib,$(HT_BLOCKS))
 export ADDITIONAL_GDS = $(addsuffix 6_final.gds,$(dir $(HT_BLOCKS)))
@@ -52,6 +52,11 @@ endif
 # a 5 um halo stopped ht_ccecache in macro placement (MPL-0006), because its 84 um tall
 # fakeram_256x128 then needs 94 um of a 92 um core; 2 um is also the halo of the PDN macro grid
 export MACRO_PLACE_HALO = 2 2
+
+# The macro placer of this flow reads no channel and keeps only the two halos between
+# neighbouring macros. The die of a parent is sized with this channel, which older flows gave
+# the macro placer under the same name.
+export MACRO_PLACE_CHANNEL = 4 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # utilization and density are not what keeps the router busy. Its first pass on ht_pmsort left
@@ -60,12 +65,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION_BASE = 30
 export PLACE_DENSITY = 0.45
 
-# die for the port bits
+# die for the port bits and the blocks
 # place_pins puts one pin on every second M4 or M5 track of the die edge, about 10 pins per
 # micron of perimeter. After synthesis pnr/pin_die.tcl counts the port bits, and when the
 # utilization die has fewer places than the bits plus 20 percent, it writes a larger square
 # die to pin_die.mk in the build folder, so the utilization drops. The spare places let the
-# pin placer keep a pin on the part of the edge nearest its cells.
+# pin placer keep a pin on the part of the edge nearest its cells. A parent always gets its
+# die from pin_die.mk. Each block takes its own footprint with half the channel on every side,
+# the parent's cells fill the rest at CORE_UTILIZATION_BASE, and the die grows further only
+# for the port bits.
 export PIN_SPARE = 20
 export PIN_DIE_FILE = $(WORK_HOME)/pin_die.mk
 -include $(PIN_DIE_FILE)
