@@ -55,8 +55,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # The macro placer of this flow reads no channel and keeps only the two halos between
 # neighbouring macros. The die of a parent is sized with this channel, which older flows gave
-# the macro placer under the same name.
-export MACRO_PLACE_CHANNEL = 4 4
+# the macro placer under the same name. A channel of the two halos alone (4 um) gave ht_sclnode
+# a 169 um die, on which the macro placer missed the placement density (MPL-0055) and global
+# placement left more congestion than on the 183 um die of a 10 um channel.
+export MACRO_PLACE_CHANNEL = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # utilization and density are not what keeps the router busy. Its first pass on ht_pmsort left
