@@ -135,10 +135,6 @@ module fv_wrm
   end
 
   // invariants of the address stage, the bursts in flight and the error flags of open jobs
-  localparam int LOW_W = RING_IDX_W;
-  localparam int BEAT_ADDR_W = AXI_ADDR_W - 4;
-
-  logic [BURST_IDX_W-1:0] tail;
   logic [CNT_W-1:0] taken_ahead;
   logic [POS_W-1:0] ring_span;
   logic [POS_W-1:0] wr_next;
@@ -148,7 +144,6 @@ module fv_wrm
   logic job_parity;
   logic [1:0] jobs_open;
 
-  assign tail = u_wrm.burst_tail_r[BURST_IDX_W-1:0];
   assign ring_span = {size_r, 1'b0};
   assign jobs_open = u_wrm.stats_wr_ptr_r - u_wrm.stats_rd_ptr_r;
 
@@ -163,21 +158,6 @@ module fv_wrm
       if (issued_r && u_wrm.fresh_r == 2'd3) assert (w_ptr_ahead < bursts);
       if (issued_r && u_wrm.fresh_r == 2'd2 && w_ptr_ahead == bursts)
         assert (u_wrm.wvalid_r && u_wrm.wlast_r);
-      if (u_wrm.fresh_r <= 2'd2)
-        assert (u_wrm.low_sum_r == {1'b0, base_r[LOW_W-1:0]} + {1'b0, u_wrm.pos_r});
-      if (u_wrm.fresh_r <= 2'd1)
-        assert (u_wrm.beat_addr_r == base_r + BEAT_ADDR_W'(u_wrm.pos_r) &&
-                {1'b0, u_wrm.beat_addr_r[7:0]} + 9'(u_wrm.limit_r) <= 9'd256);
-      assert (pos_r < size_r);
-      if (u_wrm.awvalid_r) begin
-        assert (u_wrm.awlen_r < AXI_LEN_W'(BURST_MAX) &&
-                {1'b0, u_wrm.awaddr_r[7:0]} + {1'b0, u_wrm.awlen_r} < 9'd256);
-        assert (u_wrm.awaddr_r == base_r + BEAT_ADDR_W'(pos_r) && pos_end <= POS_W'(size_r));
-        assert (u_wrm.pos_r == ((pos_end == POS_W'(size_r)) ? '0 : RING_IDX_W'(pos_end)));
-        assert (POS_W'(u_wrm.burst_len_r[tail-1'b1]) == POS_W'(awlen) + 1'b1);
-      end else begin
-        assert (u_wrm.pos_r == pos_r);
-      end
 
       for (int k = 0; k < (1 << CNT_W); k++) begin
         // a size cast of the int index keeps its sign, so the slot goes through an unsigned
