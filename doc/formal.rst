@@ -173,12 +173,66 @@ Checks
      - cover
      - 32
      - pass
+   * - ``order.jobs``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``
+   * - ``order.ends``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``
+   * - ``order.chain``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.held``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.marks``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.lasts``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.port``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.count``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
+   * - ``order.done``
+     - ``ht_search_ret``, ``ht_bus_wrm``
+     - small
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm``, ``order.jobs`` and ``order.ends``
    * - ``order.records``
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
-     - bmc
-     - 16
-     - pass
+     - prove, k-induction
+     - 1
+     - pass, given the lemmas of ``wrm`` and the order lemmas
    * - ``order.reach``
      - ``ht_search_ret``, ``ht_bus_wrm``
      - small
@@ -265,8 +319,7 @@ Checks
      - 1
      - pass, given ``decode64.step`` and ``decode64.info``
 
-A bounded check says that no trace from reset of at most that many cycles
-violates a property. ``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``,
+``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``,
 the read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``,
 ``rdm.owed`` and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``,
 ``candidate.base``, ``decode.step`` and ``decode64.step`` are proved for every
@@ -274,18 +327,9 @@ trace. ``rdm`` is proved for every trace given the read-master lemmas, and
 ``order.gate`` given the write-master lemmas that ``wrm`` proves.
 ``decode.info`` and ``decode64.info`` are proved for every trace given the
 lemmas of the step check of their size, and ``decode.pass`` and
-``decode64.pass`` given the lemmas of both. ``order.records`` is the one
-bounded check. Its induction needs invariants that follow every result through
-the reorder store, the record in retirement, the output register of
-``ht_search_ret``, the record FIFO and the data register of the write master,
-and that tie the last record of each job to the last beat of a last burst. A
-single induction over such invariants gave no result with yices at length 2
-in 400 seconds, nor with bitwuzla at length 1 or 2 in 550 seconds. Split into
-groups, each proved in a cycle after all of them held, the groups of the job
-tables, the store and the positions of the records closed in 30 seconds to 4
-minutes, the group that compares every record on its way to the ring with its
-result gave no result in 550 seconds, and the group that ties last records to
-last bursts was not run to its end. The check stays bounded. Every check has a limit of 240 seconds, except ``wrm.record`` and
+``decode64.pass`` given the lemmas of both. The record order is proved for
+every trace by the ``order`` checks of the table above, as described under
+Records. No check is bounded. Every check has a limit of 240 seconds, except ``wrm.record`` and
 the other write-master bound checks (480) and ``decode.pass``,
 ``decode.reach`` and ``decode64.pass`` (600).
 Those three have taken up to two minutes alone and more than four beside the
@@ -398,28 +442,114 @@ jobs while earlier records are still being written.
 
 Payloads and metrics are limited to their two low bits, which still gives
 equal and different payloads for the duplicate check. The harness keeps the
-results and candidate counts of eight jobs. A run with room for four reached a
-result of a fifth job that had started while the first still had records to
-write (cycle 24), past the depth of ``order.records`` but in the way of a
-deeper run or an induction. ``order.reach`` shows
-that the depth of ``order.records`` is enough for the last record of a first
-job to be written (cycle 12) and that the last record of a second job is
-written by cycle 19.
+candidate counts of eight jobs, because five jobs can be open between the
+decoder and the ring. It follows the result of one candidate, given by a job
+number and a candidate index that are free in reset, to the ring.
+``order.reach`` shows the last record of a first job written (cycle 12) and
+the last record of a second job written by cycle 19.
 
 ``order.records`` checks that every record written to the ring carries the
-candidate index next in job order, that it equals the result given for that
-candidate (a found result may leave as a duplicate with its own RNTI index and
-metric), that no job is done before all its records were written and that
-jobs are done in order. It assumes that a result is handed over only for the
-job that retirement is working on, and ``order.gate`` proves that assumption
-against the gate of ``ht_search_seq``. The proof holds by induction of length
-2 with invariants that give each busy table the job started on it, one job
-apart, the tag of retirement the parity of the job it works on, and
-``o_open`` exactly the states of retirement other than idle. The ring-position
-check of ``order.records`` is the one of ``wrm`` (``fv_wrm_ring.svh``). Every
-``order`` check assumes the write-master lemmas that ``wrm`` proves, which hold
-for any record stream and memory timing, so also for the records that
-retirement hands over.
+candidate index next in job order and that the record of the followed
+candidate equals its result (a found result may leave as a duplicate with its
+own RNTI index and metric). Since the followed candidate is free, the second
+check holds for every record. In the earlier bounded form the comparison of a
+duplicate was written as the failure action of the assertion before it, so a
+duplicate was not compared at all. It now has an assertion of its own. ``order.done`` checks that no job is done before
+all its records were written and that jobs are done in order. The checks
+assume that a result is handed over only for the job that retirement is
+working on, and ``order.gate`` proves that assumption against the gate of
+``ht_search_seq``. ``order.gate`` holds by induction of length 2 with
+invariants that give each busy table the job started on it, one job apart, the
+tag of retirement the parity of the job it works on, and ``o_open`` exactly
+the states of retirement other than idle. The ring-position check is the one
+of ``wrm`` (``fv_wrm_ring.svh``). Every ``order`` check assumes the
+write-master lemmas that ``wrm`` proves, which hold for any record stream and
+memory timing, so also for the records that retirement hands over. The lemmas
+of the address stage that the ring-position check needs are kept in
+``fv_wrm_ring.svh``, so that ``wrm`` proves them and the ``order`` checks
+assume them.
+
+The record order holds by induction of length 1 over the lemmas below, which
+name the candidate of every record from retirement to the write port. The
+harness counts the candidate of the next record that the write master takes,
+and keeps the candidate and the last-record flag of the record in every slot
+of the record FIFO and the FIFO position after the last record of every burst.
+``order.jobs`` and ``order.ends`` prove their lemmas on their own. Each other
+lemma is proved in a cycle in which those hold and all the others held in the
+cycle before, so that together the proofs show all of them in every cycle.
+``order.records`` and ``order.reach`` assume all of them. The lemmas have no
+assertion of their own in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Statement
+     - Check
+   * - ``TABLES``
+     - the job-table invariants of ``order.gate``
+     - ``order.jobs``
+   * - ``RETIRE``
+     - retirement stays inside the count of its job, the candidates before it
+       are retired, every candidate given and not retired is in the store,
+       and a slot it reads was written
+     - ``order.jobs``
+   * - ``OUTPUT``
+     - the output register of ``ht_search_ret`` holds the candidate before the
+       one retirement works on, with its last-record flag
+     - ``order.jobs``
+   * - ``BURST_END``
+     - the bursts with beats still to load end one after another, the first
+       after the beats it has left and the last at the first record not yet
+       given a burst
+     - ``order.ends``
+   * - ``FIFO_ORDER``
+     - every record in the FIFO follows the one before it in job order, the
+       oldest follows the record on the write port and the newest comes just
+       before the next record taken
+     - ``order.chain``
+   * - ``FIFO_HELD``
+     - every record in the FIFO belongs to a started job at most three jobs
+       behind retirement, and to a retired candidate when it is of the job
+       being retired, and its flag marks the last candidate of its job
+     - ``order.held``
+   * - ``FIFO_LAST``
+     - a last record that has a burst ends one, and one without a burst is the
+       newest record while the write master holds its intake
+     - ``order.marks``
+   * - ``BURST_LAST``
+     - a burst ends with a last record exactly when it is marked as the last
+       burst of its job
+     - ``order.lasts``
+   * - ``W_PORT``
+     - the record on the write port belongs to a started job and is the last of
+       its job exactly when it is the last beat of a last burst
+     - ``order.port``
+   * - ``LASTS``
+     - the jobs written and not yet done match the last bursts that wait for
+       their response and the job done, the jobs taken and not yet written the
+       last bursts still to send and the last record without a burst, and the
+       statistics FIFO holds at most two jobs
+     - ``order.count``
+   * - ``JOB_ORDER``
+     - the record on the write port belongs to a started job, and a job done
+       was started and has all its records written
+     - ``order.done``
+
+The ``order`` proofs of the lemmas and of the records run on bitwuzla. In a
+run of ``make formal`` with 2 jobs on a machine shared with two layout runs,
+``order.ends`` took 115 seconds, ``order.lasts`` 68 and the other ``order``
+checks 1 to 27 seconds each, against the limit of 240 seconds, and the whole
+target took 7 minutes 11 seconds. Burst ends computed from the burst lengths
+rather than kept made ``order.lasts`` and ``order.marks`` run past 240
+seconds. A single induction over all lemmas,
+with the results of every candidate kept and compared in every FIFO slot, gave
+no result in 10 minutes with yices. The seven lemmas after ``order.ends``
+proved together gave no result in 300 seconds with bitwuzla, and five of them
+took 132 seconds together against 6 to 20 seconds each alone. The check of
+the record contents gave no result in 4 minutes while it compared every
+record with the kept result of its candidate, and closes in seconds with one
+followed candidate.
 
 The gate compares a one-bit table tag, so it relies on a table not being
 refilled while its job is still retiring. ``ht_search_order`` keeps a table
