@@ -194,7 +194,12 @@ the unit's build folder, and the utilization drops. The spare places let the pin
 placer put each pin on the part of the edge nearest its cells. Of the units in
 the table only `ht_scllane` needs the larger die (5,399 port bits, a 158 µm
 die). Every other unit has at least three times the places its port bits need,
-so its die is the one of its earlier layout.
+so its die is the one of its earlier layout. A parent's die is sized from its
+blocks instead. Each block counts at its own footprint widened by half of
+`MACRO_PLACE_CHANNEL` (10 µm) on every side, the parent's own cells fill the
+rest at 30%, and the die grows further only for the port bits.
+`make -C syn stage TOP=<unit> STAGE=<stage>` runs the flow up to one of its
+stages, such as `3_3_place_gp`.
 
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
@@ -285,7 +290,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 95.5%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 32 of 32 passed in the last run (21 proofs, 1 bounded check, 7 covers, 3 structural); the pass bound at N = 64, `decode64.pass`, closed in 133 s of its 600 s limit | `make formal` |
+| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 115 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 115 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 806,293 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040, equal to their `FLOPS` values | `make synth` |
@@ -342,5 +347,5 @@ there too and reported by `make formal` without failing it; none is listed now.
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
 | The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays, the same path missed by 86.1 ps before the split, and the full design at full size meets the clock in `make synth` (+444 ps) |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
-| The formal job bound is proved share by share at reduced sizes, and the record order through retirement and the write master (`order.records`) is checked only to a depth of 16 cycles | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters and the result gate are proved by induction, and an induction of `order.records` needs invariants over the reorder store, retirement and the record FIFO, one of which gave no result in 550 s (`doc/formal.rst`) |
+| The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort` and the finer clock gates, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 16 flops of the hard decisions to the count of `make synth` |
