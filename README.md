@@ -290,7 +290,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 95.5%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 115 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 115 s of its 600 s limit | `make formal` |
+| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 115 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 69 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 806,293 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040, equal to their `FLOPS` values | `make synth` |
