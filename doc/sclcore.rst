@@ -62,7 +62,8 @@ Modules
    * - ``ht_sclpath``
      - 1
      - pointer table, read and compute stage control, channel conversion,
-       partial-sum masks and code bits of every decision, LLR order of a node
+       fork register, partial-sum masks and code bits of every decision, LLR
+       order of a node
    * - ``ht_scllane``
      - 8
      - LLR memory of one path with its row select, operand select and operand
@@ -92,8 +93,8 @@ row select at most, and every input ends in a register or a clock-gate enable.
 The LLR order of a rate-1 or SPC node is formed in ``ht_sclpath`` from the
 first eight operands of ``a`` and ``b``. The payload registers of all lanes and
 the placement of a node's bits by their roles sit in ``ht_sclpay``, whose size
-does not depend on ``PE`` or ``NMAX``. None of this adds a register stage, so
-the cycle tables below are those of the core as a whole.
+does not depend on ``PE`` or ``NMAX``. None of this adds a cycle, so the cycle
+tables below are those of the core as a whole.
 
 For layout unit by unit, ``ht_scllane``, ``ht_sclpay``, ``ht_sclrank``,
 ``ht_sclseq`` and ``ht_sclline`` are units of their own, which are placed as
@@ -168,9 +169,15 @@ At a frozen leaf the core issues a non-fork update with ``o_upd_pen0`` set to
 waiting. At an information leaf it issues a fork with both penalties, the
 role of the leaf and the hard decision of every live lane on ``o_upd_hard``
 (set when the leaf LLR is negative with a magnitude above zero), then holds the
-next step until ``ht_crcsel`` answers. The
-answer copies each lane's state from ``i_upd_parent`` and records
-``i_upd_bit`` in the same cycle as the held step is issued.
+next step until ``ht_crcsel`` answers. The held step is issued in the cycle
+of the answer, in which each lane takes the pointer row of its parent
+(``i_upd_parent``), because that step looks the table up at once. The rest of
+the fork is registered in ``ht_sclpath``: in the next cycle every lane of the
+new list copies the partial sums and the payload of its parent and records
+``i_upd_bit``. The held step reads the partial sums one cycle later again, in
+its compute stage. The parent select fans out to every partial-sum and
+payload bit of the lanes, and the register keeps that fan-out away from
+``i_upd_parent``, which ``ht_crcsel`` drives from a single flop.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +254,12 @@ A rate-1 or SPC node is loaded only when no metric-line check is in flight.
 Because a check can still stop the pass, the load waits for it, so that
 ``ht_sclnode`` never runs a node that the pass abandons. A fork inside such a
 node copies pointer rows, partial sums and payloads from the parents like a
-leaf fork, but it records no decision, is not checked against the line and
+leaf fork, one cycle apart in the same way, but it records no decision, is not checked against the line and
 ignores ``i_abort``. When ``ht_sclnode`` signals ``o_done``, the node's code
 bits are written into the partial sums and its information bits into the
-payload registers, and the batch of ``o_info_count`` bits leaves on the next
+payload registers. ``o_done`` can follow the last answer at once, in the cycle
+of the registered copy, and the code and information bits are then written
+on top of the parent's copy. The batch of ``o_info_count`` bits leaves on the next
 cycle. The answer to the batch ends the node. Its ``i_abort`` and ``i_depth``
 are handled as for a leaf fork.
 
@@ -520,7 +529,8 @@ only when ``2^(k-1)`` is above ``16 g``, and a node read covers its node size in
 the same way. A lane that holds no path is not clocked at all. At a fork the
 copy of the partial sums and the payload goes only to the lanes of the new list
 (``i_live`` of the answer), so a lane that becomes live at the fork is clocked
-in that cycle and no earlier. Lanes that hold no path keep stale copies, which
+in the cycle after the answer, when the registered copy is written, and no
+earlier. Lanes that hold no path keep stale copies, which
 no lane reads before a fork refills them.
 
 .. list-table:: Gates of ``ht_sclnode``

@@ -105,6 +105,7 @@ module ht_sclpath
   logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_r;
   logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_from;
   logic [LIST-1:0][MEM_STAGES-1:0][LIST_W-1:0] ptr_nxt;
+  logic [LIST-1:0][LIST_W-1:0] step_column;
   logic [LIST-1:0][LIST_W-1:0] step_copy;
 
   // read stage
@@ -154,6 +155,8 @@ module ht_sclpath
   logic [LEAF_W-1:0] dec_last;
   logic [ROLE_W-1:0] dec_role;
   logic zero_dec;
+  logic [LEAF_W-1:0] sums_first;
+  logic [LEAF_W-1:0] sums_last;
   logic [NMAX_LOG-1:0] sums_touch;
   logic [NMAX_LOG-1:0] sums_clear;
   logic [SUM_W-1:0] sums_mask;
@@ -161,6 +164,16 @@ module ht_sclpath
   logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
   logic [LIST-1:0] pay_we;
+
+  // fork writes, one cycle after the answer
+  logic fork_r;
+  logic [LIST-1:0] fork_copy_r;
+  logic [LIST-1:0][LIST_W-1:0] fork_parent_r;
+  logic fork_bit_r;
+  logic [LIST-1:0] fork_bits_r;
+  logic [LEAF_W-1:0] fork_first_r;
+  logic [LEAF_W-1:0] fork_last_r;
+  logic [ROLE_W-1:0] fork_role_r;
   logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_a;
   logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_b;
 
@@ -170,15 +183,26 @@ module ht_sclpath
   assign rd_src = step_chan ? '0 : RD_SRC_W'(CHUNK_BASE[i_step.stage] + 8'(i_step.chunk));
   assign sum_src = SUM_SRC_W'(CHUNK_BASE[p1_step_r.stage] + 8'(p1_step_r.chunk));
 
+  // the copy read by the step, with the parent select last because the answer comes late
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
-      ptr_from[l]  = i_copy ? ptr_r[i_parent[l]] : ptr_r[l];
-      step_copy[l] = '0;
+      step_column[l] = '0;
+      for (int s = 0; s < MEM_STAGES; s++) begin
+        if (i_step.stage == STAGE_W'(s + 1)) step_column[l] = ptr_r[l][s];
+      end
+    end
+    for (int l = 0; l < LIST; l++) begin
+      step_copy[l] = i_copy ? step_column[i_parent[l]] : step_column[l];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LIST; l++) begin
+      ptr_from[l] = i_copy ? ptr_r[i_parent[l]] : ptr_r[l];
       for (int s = 0; s < MEM_STAGES; s++) begin
         // a step at stage k writes stage k - 1 of every lane's own copy
         ptr_nxt[l][s] = (i_step_go && !i_step.node && i_step.stage == STAGE_W'(s + 2))
             ? LIST_W'(l) : ptr_from[l][s];
-        if (i_step.stage == STAGE_W'(s + 1)) step_copy[l] = ptr_from[l][s];
       end
     end
   end
@@ -307,17 +331,49 @@ module ht_sclpath
   // leaf decisions, node decisions and partial-sum masks
   assign frozen_dec = p2_valid_r && p2_leaf_r && p2_frozen_r;
   assign zero_dec = frozen_dec || i_zero;
-  assign dec_any = zero_dec || i_bit_valid || i_node_done;
   assign dec_first = i_node_busy ? i_node_first : dec_leaf_r;
   assign dec_last = i_node_busy ? i_node_last : dec_leaf_r;
   assign dec_role = i_node_busy ? i_node_roles[0] : dec_role_r;
 
+  // A fork is registered and copies the partial sums and payloads of its parents one cycle after
+  // the answer, because the parent select fans out to every bit of them. The step issued with the
+  // answer computes a cycle later still. The pointer table is copied at once, since that step
+  // looks it up. The node decision that can follow an inner fork at once covers the same leaves
+  // and is written on top of the copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fork_r <= 1'b0;
+      fork_copy_r <= '0;
+      fork_parent_r <= '0;
+      fork_bit_r <= 1'b0;
+      fork_bits_r <= '0;
+      fork_first_r <= '0;
+      fork_last_r <= '0;
+      fork_role_r <= '0;
+    end else begin
+      fork_r <= i_copy;
+      fork_copy_r <= i_copy ? i_live : '0;
+      fork_bit_r <= i_bit_valid;
+      if (i_copy) begin
+        fork_parent_r <= i_parent;
+        fork_bits_r   <= i_bit;
+        fork_first_r  <= dec_first;
+        fork_last_r   <= dec_last;
+        fork_role_r   <= dec_role;
+      end
+    end
+  end
+
+  assign dec_any = zero_dec || fork_bit_r || i_node_done;
+  assign sums_first = fork_r ? fork_first_r : dec_first;
+  assign sums_last = fork_r ? fork_last_r : dec_last;
+
   always_comb begin
     for (int s = 0; s < NMAX_LOG; s++) begin
-      sums_touch[s] = !dec_last[s];
-      sums_clear[s] = (dec_first & LEAF_W'((1 << s) - 1)) == '0;
+      sums_touch[s] = !sums_last[s];
+      sums_clear[s] = (sums_first & LEAF_W'((1 << s) - 1)) == '0;
       for (int j = 0; j < 2 ** s; j++) begin
-        sums_mask[2**s-1+j] = (dec_last & LEAF_W'(j)) == LEAF_W'(j);
+        sums_mask[2**s-1+j] = (sums_last & LEAF_W'(j)) == LEAF_W'(j);
       end
     end
   end
@@ -325,11 +381,11 @@ module ht_sclpath
   always_comb begin
     for (int l = 0; l < LIST; l++) begin
       // a fork copies only into the lanes that hold a path of the new list
-      pay_we[l] = (i_copy && i_live[l]) || (i_node_done && i_lane_on[l]);
+      pay_we[l] = fork_copy_r[l] || (i_node_done && i_lane_on[l]);
 
       // code bits of a node below 16 repeat across the pattern
       beta[l]   = '0;
-      if (i_bit_valid) beta[l] = {NODE_BITS_MAX{i_bit[l]}};
+      if (fork_bit_r) beta[l] = {NODE_BITS_MAX{fork_bits_r[l]}};
       if (i_node_done) begin
         for (int k = 0; k < NODE_BITS_MAX; k++) begin
           beta[l][k] = i_node_beta[l][k&((1<<i_node_log)-1)];
@@ -337,7 +393,7 @@ module ht_sclpath
       end
 
       for (int s = 0; s < NMAX_LOG; s++) begin
-        sums_we[l][s] = sums_touch[s] && ((i_copy && i_live[l])
+        sums_we[l][s] = sums_touch[s] && (fork_copy_r[l]
             || (zero_dec && i_lane_on[l] && sums_clear[s]) || (i_node_done && i_lane_on[l]));
       end
     end
@@ -378,8 +434,8 @@ module ht_sclpath
         .o_sum_mag   (sum_mag[l]),
         .o_node_a    (node_a[l]),
         .o_node_b    (node_b[l]),
-        .i_copy      (i_copy),
-        .i_parent    (i_parent[l]),
+        .i_copy      (fork_copy_r[l]),
+        .i_parent    (fork_parent_r[l]),
         .i_sums_we   (sums_we[l]),
         .i_sums_all  (sums),
         .i_sums_mask (sums_mask),
@@ -395,11 +451,11 @@ module ht_sclpath
       .i_lane_gate_en(i_lane_gate_en),
       .i_a           (i_a),
       .i_we          (pay_we),
-      .i_copy        (i_copy),
-      .i_parent      (i_parent),
-      .i_bit_valid   (i_bit_valid),
-      .i_role        (dec_role),
-      .i_bit         (i_bit),
+      .i_copy        (fork_r),
+      .i_parent      (fork_parent_r),
+      .i_bit_valid   (fork_bit_r),
+      .i_role        (fork_role_r),
+      .i_bit         (fork_bits_r),
       .i_node_done   (i_node_done),
       .i_node_roles  (i_node_roles),
       .i_node_count  (i_node_count),
@@ -449,6 +505,14 @@ module ht_sclpath
       {frozen_dec, i_zero, i_bit_valid, i_node_done}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bit_valid |-> i_copy);
+
+  // the fork writes meet no other decision but the node decision after an inner fork
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {frozen_dec, i_zero, fork_bit_r, i_node_done}
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fork_r |-> !zero_dec && !i_copy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fork_r && i_node_done |-> fork_first_r == dec_first && fork_last_r == dec_last);
 
   // the new list of a fork lies inside the lanes of the pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy |-> (i_live & ~i_active) == '0);
