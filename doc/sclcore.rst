@@ -172,8 +172,8 @@ role of the leaf and the hard decision of every live lane on ``o_upd_hard``
 next step until ``ht_crcsel`` answers. The held step is issued in the cycle
 of the answer, in which each lane takes the pointer row of its parent
 (``i_upd_parent``), because that step looks the table up at once. The rest of
-the fork is registered in ``ht_sclpath``: in the next cycle every lane of the
-new list copies the partial sums and the payload of its parent and records
+the fork is registered in ``ht_sclpath``, and in the next cycle every lane of
+the new list copies the partial sums and the payload of its parent and records
 ``i_upd_bit``. The held step reads the partial sums one cycle later again, in
 its compute stage. The parent select fans out to every partial-sum and
 payload bit of the lanes, and the register keeps that fan-out away from
@@ -248,20 +248,24 @@ register. The hard decision of a repetition node compares the two sums of its
 chunk, because a repetition node of up to 64 LLRs is read in one chunk when
 ``PE`` is at least 32. At a smaller ``PE`` it compares the two running sums
 after the add, so that register has an add and a compare in series there.
+Before placement this path has a slack of +536 ps at ``PE`` 16 and +458 ps at
+``PE`` 8, and it is not the worst path of the core at either size
+(``make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`` and
+``PNR_SIZE=small``).
 Updates of ``ht_sclnode`` carry a hard decision of zero.
 
 A rate-1 or SPC node is loaded only when no metric-line check is in flight.
 Because a check can still stop the pass, the load waits for it, so that
 ``ht_sclnode`` never runs a node that the pass abandons. A fork inside such a
 node copies pointer rows, partial sums and payloads from the parents like a
-leaf fork, one cycle apart in the same way, but it records no decision, is not checked against the line and
-ignores ``i_abort``. When ``ht_sclnode`` signals ``o_done``, the node's code
-bits are written into the partial sums and its information bits into the
-payload registers. ``o_done`` can follow the last answer at once, in the cycle
-of the registered copy, and the code and information bits are then written
-on top of the parent's copy. The batch of ``o_info_count`` bits leaves on the next
-cycle. The answer to the batch ends the node. Its ``i_abort`` and ``i_depth``
-are handled as for a leaf fork.
+leaf fork, one cycle apart in the same way, but it records no decision, is not
+checked against the line and ignores ``i_abort``. When ``ht_sclnode`` signals
+``o_done``, the node's code bits are written into the partial sums and its
+information bits into the payload registers. ``o_done`` can follow the last
+answer at once, in the cycle of the registered copy, and the code and
+information bits are then written on top of the parent's copy. The batch of
+``o_info_count`` bits leaves on the next cycle. The answer to the batch ends
+the node. Its ``i_abort`` and ``i_depth`` are handled as for a leaf fork.
 
 .. list-table:: Node timing, from the gap cycle G in which the node is taken
    :header-rows: 1
