@@ -164,6 +164,8 @@ module ht_sclpath
   logic [LIST-1:0][NMAX_LOG-1:0] sums_we;
   logic [LIST-1:0][NODE_BITS_MAX-1:0] beta;
   logic [LIST-1:0] pay_we;
+  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_a;
+  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_b;
 
   // fork writes, one cycle after the answer
   logic fork_r;
@@ -174,8 +176,6 @@ module ht_sclpath
   logic [LEAF_W-1:0] fork_first_r;
   logic [LEAF_W-1:0] fork_last_r;
   logic [ROLE_W-1:0] fork_role_r;
-  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_a;
-  logic [LIST-1:0][NODE_BITS_MAX/2-1:0][LLR_W-1:0] node_b;
 
   assign step_chan = (i_step.stage == STAGE_W'(i_n_log));
 
@@ -335,11 +335,10 @@ module ht_sclpath
   assign dec_last = i_node_busy ? i_node_last : dec_leaf_r;
   assign dec_role = i_node_busy ? i_node_roles[0] : dec_role_r;
 
-  // A fork is registered and copies the partial sums and payloads of its parents one cycle after
-  // the answer, because the parent select fans out to every bit of them. The step issued with the
-  // answer computes a cycle later still. The pointer table is copied at once, since that step
-  // looks it up. The node decision that can follow an inner fork at once covers the same leaves
-  // and is written on top of the copy.
+  // The fork is registered, and the partial sums and payloads take their parents' copies one
+  // cycle after the answer, since the parent select fans out to every bit of them. The step issued
+  // with the answer reads them a cycle later still. The pointer table is copied at once for that
+  // step, and a node decision right after an inner fork is written on top of the copy.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fork_r <= 1'b0;
