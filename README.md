@@ -223,7 +223,7 @@ ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,244 | 522 µm² / none | 31% | +276.3 / +506.2 ps | +107.2 / +52.2 ps | 1,195, 131, 85, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
 | `ht_sclline` | full | 4,005 | 501 µm² / none | 32% | +278.4 / +640.7 ps | +98.5 / +49.8 ps | 616, 39, 24, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclline` |
 | `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,350 / 16,180 µm² before placement | | | | | synthesis (+141.4 ps before placement), floorplan, macro placement, power grid and pin placement passed; the first full run was stopped in global placement at the end of its time | `make pnr PNR_TOP=ht_sclnode` |
-| `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (260,682 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
+| `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (263,546 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
 The router converges on its own. Its violations are end-of-line keep-out,
 shorts and end-of-line and metal spacing, nearly all on M2 and M3 (in the first
@@ -297,6 +297,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | cell area / macro area | | 101,690 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
 | worst setup slack of the units that the sibling order and the finer clock gates changed, alone, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (40,449), `ht_frozen` (46,764), `ht_ratercv` (85,087), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +718 / +340 / +1,111 ps; +960 / +127 / +127 ps; +967 / +672 / +806 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
+| worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
+| slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | +536 / +458 ps, not the worst path | same targets (an OpenSTA query of those netlists) |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (86 s of simulation) | `make gates-top` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the netlist of `make synth TOP=ht_bus` (28,189 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
@@ -314,11 +316,12 @@ with open lines.
 
 The full-design figures of `make synth`, `make gates-top` and `make power` come
 from the RTL after the metric-line change and the split of `ht_sclcore`, but
-before the sibling order of `ht_pmsort` and the finer clock gates. Those two
-changes add 16 flops (the hard decisions sent to the sorter, counted from the
+before the sibling order of `ht_pmsort`, the finer clock gates and the fork
+register of `ht_sclpath`. Those changes add 82 ungated flops (the 16 hard
+decisions sent to the sorter and the 66 of the fork register, counted from the
 RTL) and 71 clock gates, and the units they change were synthesized alone
-afterwards (row above). The enable fraction counts 84,324 flops, the 84,308 of
-`make synth` and those 16. A full synthesis took 84 minutes here at 3.8 GB,
+afterwards (rows above). The enable fraction counts 84,390 flops, the 84,308 of
+`make synth` and those 82. A full synthesis took 84 minutes here at 3.8 GB,
 `make gates-top` 37 minutes at 11.1 GB and `make power` 11 minutes at 3.8 GB.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
@@ -341,11 +344,9 @@ there too and reported by `make formal` without failing it; none is listed now.
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, three of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen`, `ht_ratercv` and `ht_sclpay` have not been run, `ht_scllane` has the issue below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
 | The `ht_pmsort` and `ht_crcsel` layouts ran on the RTL before the sibling order of the sorter and the clock gates of the CRC batch stages | not run again since; both units were synthesized alone after the change and meet the clock (Measured results) |
-| Below PE 32 (the reduced sizes), the hard decision of a repetition node is compared after the running-sum add in the same register stage, and the reduced-size timing of that path has not been checked | at full size a repetition node is summed in one chunk and the compare takes the two sums alone; the full-size units meet the clock |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full | the block flow has run `ht_sclnode` through pin placement on the final layout of `ht_sclrank`, and `ht_sclcore` through floorplan on abstracts of its blocks from `2_floorplan`, both on the RTL before the finer clock gates; every block must first pass `make pnr` with the block settings (routing on M2 to M5), and `ht_sclseq`, `ht_sclline`, `ht_sclpay` and `ht_scllane` have not |
 | A parent's die is sized from 30% utilization with its blocks counted at their full area, so `ht_sclnode` gets a 252 µm die in which its standard cells take about 5% of the free area, and `ht_sclcore` a 609 µm die | a block's own die already holds its whitespace at 30%; a denser parent has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
-| The flattened core misses the clock by 8.6 ps at synthesis at the reduced size (`make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, 83 failing endpoints), from `i_upd_parent` to the lanes' partial sums through a chain of 18 buffers | the lane alone meets its port delays, the same path missed by 86.1 ps before the split, and the full design at full size meets the clock in `make synth` (+444 ps) |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
 | The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort` and the finer clock gates, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 16 flops of the hard decisions to the count of `make synth` |
