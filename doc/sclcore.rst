@@ -248,10 +248,10 @@ register. The hard decision of a repetition node compares the two sums of its
 chunk, because a repetition node of up to 64 LLRs is read in one chunk when
 ``PE`` is at least 32. At a smaller ``PE`` it compares the two running sums
 after the add, so that register has an add and a compare in series there.
-Before placement this path has a slack of +536 ps at ``PE`` 16 and +458 ps at
-``PE`` 8, and it is not the worst path of the core at either size
-(``make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`` and
-``PNR_SIZE=small``).
+It is a register-to-register path, so its slack before placement is at least
+the worst register-to-register slack of the flattened core, +367 ps at ``PE``
+16 and +372 ps at ``PE`` 8 (``make synth TOP=ht_sclcore PNR_SIZE=reduced
+FLAT=1`` and ``PNR_SIZE=small``).
 Updates of ``ht_sclnode`` carry a hard decision of zero.
 
 A rate-1 or SPC node is loaded only when no metric-line check is in flight.

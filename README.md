@@ -298,7 +298,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
 | worst setup slack of the units that the sibling order and the finer clock gates changed, alone, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (40,449), `ht_frozen` (46,764), `ht_ratercv` (85,087), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +718 / +340 / +1,111 ps; +960 / +127 / +127 ps; +967 / +672 / +806 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
 | worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
-| slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | +536 / +458 ps, not the worst path | same targets (an OpenSTA query of those netlists) |
+| slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (86 s of simulation) | `make gates-top` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the netlist of `make synth TOP=ht_bus` (28,189 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
