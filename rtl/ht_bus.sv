@@ -6,61 +6,61 @@ module ht_bus
 
     // axi4-lite slave
     input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
-    input  logic [            2:0] i_axil_awprot,
+    input  logic [ AXI_PROT_W-1:0] i_axil_awprot,
     input  logic                   i_axil_awvalid,
     output logic                   o_axil_awready,
     input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
-    input  logic [            3:0] i_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] i_axil_wstrb,
     input  logic                   i_axil_wvalid,
     output logic                   o_axil_wready,
-    output logic [            1:0] o_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] o_axil_bresp,
     output logic                   o_axil_bvalid,
     input  logic                   i_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
-    input  logic [            2:0] i_axil_arprot,
+    input  logic [ AXI_PROT_W-1:0] i_axil_arprot,
     input  logic                   i_axil_arvalid,
     output logic                   o_axil_arready,
     output logic [AXIL_DATA_W-1:0] o_axil_rdata,
-    output logic [            1:0] o_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] o_axil_rresp,
     output logic                   o_axil_rvalid,
     input  logic                   i_axil_rready,
 
     // axi4 master, read
-    output logic [  AXI_ID_W-1:0] o_axi_arid,
-    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
-    output logic [           2:0] o_axi_arsize,
-    output logic [           1:0] o_axi_arburst,
-    output logic [           3:0] o_axi_arcache,
-    output logic [           2:0] o_axi_arprot,
-    output logic                  o_axi_arvalid,
-    input  logic                  i_axi_arready,
-    input  logic [  AXI_ID_W-1:0] i_axi_rid,
-    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic [           1:0] i_axi_rresp,
-    input  logic                  i_axi_rlast,
-    input  logic                  i_axi_rvalid,
-    output logic                  o_axi_rready,
+    output logic [   AXI_ID_W-1:0] o_axi_arid,
+    output logic [ AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_axi_arsize,
+    output logic [AXI_BURST_W-1:0] o_axi_arburst,
+    output logic [AXI_CACHE_W-1:0] o_axi_arcache,
+    output logic [ AXI_PROT_W-1:0] o_axi_arprot,
+    output logic                   o_axi_arvalid,
+    input  logic                   i_axi_arready,
+    input  logic [   AXI_ID_W-1:0] i_axi_rid,
+    input  logic [ AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_axi_rresp,
+    input  logic                   i_axi_rlast,
+    input  logic                   i_axi_rvalid,
+    output logic                   o_axi_rready,
 
     // axi4 master, write
-    output logic [  AXI_ID_W-1:0] o_axi_awid,
-    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
-    output logic [           2:0] o_axi_awsize,
-    output logic [           1:0] o_axi_awburst,
-    output logic [           3:0] o_axi_awcache,
-    output logic [           2:0] o_axi_awprot,
-    output logic                  o_axi_awvalid,
-    input  logic                  i_axi_awready,
-    output logic [AXI_DATA_W-1:0] o_axi_wdata,
-    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                  o_axi_wlast,
-    output logic                  o_axi_wvalid,
-    input  logic                  i_axi_wready,
-    input  logic [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic [           1:0] i_axi_bresp,
-    input  logic                  i_axi_bvalid,
-    output logic                  o_axi_bready,
+    output logic [   AXI_ID_W-1:0] o_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] o_axi_awsize,
+    output logic [AXI_BURST_W-1:0] o_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] o_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] o_axi_awprot,
+    output logic                   o_axi_awvalid,
+    input  logic                   i_axi_awready,
+    output logic [ AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                   o_axi_wlast,
+    output logic                   o_axi_wvalid,
+    input  logic                   i_axi_wready,
+    input  logic [   AXI_ID_W-1:0] i_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] i_axi_bresp,
+    input  logic                   i_axi_bvalid,
+    output logic                   o_axi_bready,
 
     output logic o_irq,
 
@@ -96,7 +96,7 @@ module ht_bus
 );
 
   // ring registers
-  logic [AXI_ADDR_W-5:0] ring_base;
+  logic [RING_BASE_W-1:0] ring_base;
   logic [RING_IDX_W-1:0] ring_size;
   logic [RING_IDX_W:0] ring_span;
   logic [RING_IDX_W-1:0] ring_rd;
@@ -110,7 +110,7 @@ module ht_bus
   logic queue_doorbell;
   logic [SLOT_WORD_W-1:0] queue_word;
   logic [AXIL_DATA_W-1:0] queue_wdata;
-  logic [3:0] queue_wstrb;
+  logic [AXIL_STRB_W-1:0] queue_wstrb;
   logic queue_done;
   logic queue_error;
   logic [SLOT_W:0] jobs;
@@ -124,7 +124,7 @@ module ht_bus
 
   // slave prot and the response ids of the id-0 master are not used
   // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] unused_prot;
+  logic [AXI_PROT_W-1:0] unused_prot;
   logic [AXI_ID_W-1:0] unused_id;
   // verilator lint_on UNUSEDSIGNAL
 

@@ -9,7 +9,7 @@ module ht_bus_queue
     input  logic                   i_req_doorbell,
     input  logic [SLOT_WORD_W-1:0] i_req_word,
     input  logic [AXIL_DATA_W-1:0] i_req_wdata,
-    input  logic [            3:0] i_req_wstrb,
+    input  logic [AXIL_STRB_W-1:0] i_req_wstrb,
     output logic                   o_req_done,
     output logic                   o_req_error,
 
@@ -55,15 +55,8 @@ module ht_bus_queue
     RQ_COMMIT
   } req_state_e;
 
-  function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
-                                              input logic [3:0] strb);
-    logic [31:0] merged;
-    for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return merged;
-  endfunction
-
   // value of an unwritten word
-  function automatic logic [31:0] word_default(input logic [SLOT_WORD_W-1:0] word);
+  function automatic logic [AXIL_DATA_W-1:0] word_default(input logic [SLOT_WORD_W-1:0] word);
     for (int s = 0; s < 2; s++) begin
       for (int g = 0; g < LEVELS; g++) begin
         if (word == SLOT_WORD_W'(JW_LINE + LEVELS * s + g)) return LINE_DEFAULTS[s][g];
@@ -85,15 +78,15 @@ module ht_bus_queue
   // tail staging state
   logic [SLOT_WORDS-1:0] written_r;
   logic [COUNT_W-2:0] stage_count_r;
-  logic [2:0] stage_rnti_count_r;
-  logic [3:0] stage_llr_low_r;
+  logic [RNTI_COUNT_W-1:0] stage_rnti_count_r;
+  logic [BEAT_LOG-1:0] stage_llr_low_r;
 
   // request sequence
   req_state_e req_state_r;
   req_state_e req_state_nxt;
   logic [SLOT_WORD_W-1:0] req_word_r;
   logic [AXIL_DATA_W-1:0] req_wdata_r;
-  logic [3:0] req_wstrb_r;
+  logic [AXIL_STRB_W-1:0] req_wstrb_r;
   logic [AXIL_DATA_W-1:0] merged_r;
   logic req_done_r;
   logic req_error_r;
@@ -117,6 +110,12 @@ module ht_bus_queue
   logic ram_we;
   logic [RAM_ADDR_W-1:0] ram_addr;
   logic [AXIL_DATA_W-1:0] ram_rdata;
+
+  // size word fields, the reserved ones unread
+  // verilator lint_off UNUSEDSIGNAL
+  job_size_t merged_size;
+  job_size_t ram_size;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ring room and reserve index
   logic [RING_IDX_W-1:0] rsv_r;
@@ -167,7 +166,7 @@ module ht_bus_queue
 
       RQ_STAGE: begin
         if (!tail_free) req_state_nxt = RQ_IDLE;
-        else if (req_wstrb_r != 4'hF && written_r[req_word_r]) begin
+        else if (req_wstrb_r != '1 && written_r[req_word_r]) begin
           stage_read = 1'b1;
           req_state_nxt = RQ_MERGE;
         end else req_state_nxt = RQ_WRITE;
@@ -229,6 +228,8 @@ module ht_bus_queue
   end
 
   // tail written flags and the fields the doorbell checks
+  assign merged_size = job_size_t'(merged_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || commit) begin
       written_r <= '0;
@@ -238,10 +239,10 @@ module ht_bus_queue
     end else if (stage_write) begin
       written_r[req_word_r] <= 1'b1;
       if (req_word_r == SLOT_WORD_W'(JW_SIZE)) begin
-        stage_count_r <= merged_r[COUNT_W-2:0];
-        stage_rnti_count_r <= merged_r[10:8];
+        stage_count_r <= merged_size.cand_count;
+        stage_rnti_count_r <= merged_size.rnti_count;
       end
-      if (req_word_r == SLOT_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[3:0];
+      if (req_word_r == SLOT_WORD_W'(JW_LLR_LO)) stage_llr_low_r <= merged_r[BEAT_LOG-1:0];
     end
   end
 
@@ -254,10 +255,11 @@ module ht_bus_queue
     if (req_state_r == RQ_CHECK) begin
       check_free_r <= tail_free;
       check_words_r <= written_r[JW_LLR_LO] && written_r[JW_LLR_HI] && written_r[JW_SIZE] &&
-          written_r[JW_RNTI01] && (written_r[JW_RNTI23] || stage_rnti_count_r <= 3'd2);
+          written_r[JW_RNTI01] &&
+          (written_r[JW_RNTI23] || stage_rnti_count_r <= RNTI_COUNT_W'(RNTIS_PER_WORD));
       check_cands_r <= &(written_r[JW_CAND+:CAND_MAX] | ~cand_needed);
       check_count_r <= stage_count_r != '0 && stage_count_r <= (COUNT_W - 1)'(CAND_MAX);
-      check_rnti_r <= stage_rnti_count_r != '0 && stage_rnti_count_r <= 3'(RNTI_MAX);
+      check_rnti_r <= stage_rnti_count_r != '0 && stage_rnti_count_r <= RNTI_COUNT_W'(RNTI_MAX);
       check_align_r <= stage_llr_low_r == '0;
       check_ring_r <= RING_IDX_W'(stage_count_r) <= i_ring_size;
     end
@@ -280,7 +282,10 @@ module ht_bus_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit) begin
+    if (!i_rst_n) begin
+      slot_count_r <= '0;
+      slot_opt_written_r <= '0;
+    end else if (commit) begin
       slot_count_r[tail_slot] <= COUNT_W'(stage_count_r);
       slot_opt_written_r[tail_slot] <= written_r[OPT_FIRST+:OPT_WORDS];
     end
@@ -318,11 +323,19 @@ module ht_bus_queue
   assign settle_reload = start || rsv_pend_r || commit || i_ring_rd_write || i_ring_clear;
 
   always_ff @(posedge i_clk) begin
-    occ_dist_r <= {1'b0, rsv_r} - {1'b0, i_ring_rd};
-    occ_r <= RING_IDX_W'(occ_dist_r[RING_IDX_W] ? occ_dist_r + i_ring_span : occ_dist_r);
-    room_r <= {1'b0, i_ring_size} - {1'b0, occ_r};
-    next_count_r <= {next_count_r[ROOM_STAGES-3:0], slot_count_r[next_slot]};
-    room_ok_r <= room_r >= (RING_IDX_W + 1)'(next_count_r[ROOM_STAGES-2]);
+    if (!i_rst_n) begin
+      occ_dist_r <= '0;
+      occ_r <= '0;
+      room_r <= '0;
+      next_count_r <= '0;
+      room_ok_r <= 1'b0;
+    end else begin
+      occ_dist_r <= {1'b0, rsv_r} - {1'b0, i_ring_rd};
+      occ_r <= RING_IDX_W'(occ_dist_r[RING_IDX_W] ? occ_dist_r + i_ring_span : occ_dist_r);
+      room_r <= {1'b0, i_ring_size} - {1'b0, occ_r};
+      next_count_r <= {next_count_r[ROOM_STAGES-3:0], slot_count_r[next_slot]};
+      room_ok_r <= room_r >= (RING_IDX_W + 1)'(next_count_r[ROOM_STAGES-2]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -412,16 +425,20 @@ module ht_bus_queue
   end
 
   // header fields
+  assign ram_size = job_size_t'(ram_rdata);
+
   always_ff @(posedge i_clk) begin
     if (start) hdr_r.cand_count <= slot_count_r[next_slot];
 
     if (ld_data_r) begin
       unique case (ld_data_word_r)
-        SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[31:0] <= ram_rdata;
-        SLOT_WORD_W'(JW_LLR_HI): hdr_r.llr_base[AXI_ADDR_W-1:32] <= ram_rdata[AXI_ADDR_W-33:0];
-        SLOT_WORD_W'(JW_SIZE): hdr_r.rnti_count <= ram_rdata[10:8];
-        SLOT_WORD_W'(JW_RNTI01): hdr_r.rnti[1:0] <= ram_rdata;
-        SLOT_WORD_W'(JW_RNTI23): hdr_r.rnti[3:2] <= ld_opt_written_r[0] ? ram_rdata : '0;
+        SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[AXIL_DATA_W-1:0] <= ram_rdata;
+        SLOT_WORD_W'(JW_LLR_HI):
+        hdr_r.llr_base[AXI_ADDR_W-1:AXIL_DATA_W] <= ram_rdata[AXI_ADDR_HI_W-1:0];
+        SLOT_WORD_W'(JW_SIZE): hdr_r.rnti_count <= ram_size.rnti_count;
+        SLOT_WORD_W'(JW_RNTI01): hdr_r.rnti[0+:RNTIS_PER_WORD] <= ram_rdata;
+        SLOT_WORD_W'(JW_RNTI23):
+        hdr_r.rnti[RNTIS_PER_WORD+:RNTIS_PER_WORD] <= ld_opt_written_r[0] ? ram_rdata : '0;
         default: ;
       endcase
       for (int s = 0; s < 2; s++) begin

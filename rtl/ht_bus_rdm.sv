@@ -20,39 +20,39 @@ module ht_bus_rdm
     output logic                   o_chunk_error,
 
     // axi4 master, read
-    output logic [  AXI_ID_W-1:0] o_axi_arid,
-    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
-    output logic [           2:0] o_axi_arsize,
-    output logic [           1:0] o_axi_arburst,
-    output logic [           3:0] o_axi_arcache,
-    output logic [           2:0] o_axi_arprot,
-    output logic                  o_axi_arvalid,
-    input  logic                  i_axi_arready,
-    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
-    // bit 1 marks slverr and decerr, bit 0 only tells them apart
+    output logic [   AXI_ID_W-1:0] o_axi_arid,
+    output logic [ AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_axi_arsize,
+    output logic [AXI_BURST_W-1:0] o_axi_arburst,
+    output logic [AXI_CACHE_W-1:0] o_axi_arcache,
+    output logic [ AXI_PROT_W-1:0] o_axi_arprot,
+    output logic                   o_axi_arvalid,
+    input  logic                   i_axi_arready,
+    input  logic [ AXI_DATA_W-1:0] i_axi_rdata,
+    // only the error bit is read
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [           1:0] i_axi_rresp,
+    input  logic [ AXI_RESP_W-1:0] i_axi_rresp,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  i_axi_rlast,
-    input  logic                  i_axi_rvalid,
-    output logic                  o_axi_rready
+    input  logic                   i_axi_rlast,
+    input  logic                   i_axi_rvalid,
+    output logic                   o_axi_rready
 );
 
   localparam int DESCS = 8;
   localparam int DESC_IDX_W = $clog2(DESCS);
   localparam int DESC_PTR_W = DESC_IDX_W + 1;
-  localparam int BEAT_BYTES = AXI_DATA_W / 8;
-  localparam int OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int BEAT_BYTES = AXI_STRB_W;
+  localparam int OFFSET_W = BEAT_LOG;
   localparam int BEAT_ADDR_W = AXI_ADDR_W - OFFSET_W;
-  localparam int PAGE_W = AXI_ADDR_W - 12;
-  localparam int PAGE_BEATS_W = 12 - OFFSET_W;
+  localparam int PAGE_W = AXI_ADDR_W - PAGE_LOG;
+  localparam int PAGE_BEATS_W = PAGE_LOG - OFFSET_W;
   localparam int PROD_W = 15;
   localparam int LEN_W = 11;
   localparam int LOW_W = 16;
   localparam int HIGH_W = AXI_ADDR_W - LOW_W;
   localparam int NBEATS_W = 7;
-  localparam int BEATS_W = $clog2(BURST_MAX) + 1;
+  localparam int BEATS_W = BURST_LOG + 1;
   localparam int READS_W = $clog2(READS_MAX) + 1;
   localparam int WIN_POS_W = 6;
   localparam int CHUNK_BYTES = CHUNK_W / 8;
@@ -60,9 +60,14 @@ module ht_bus_rdm
   localparam logic [BEATS_W-1:0] BEATS_MAX = BEATS_W'(BURST_MAX);
   localparam logic [CHUNK_IDX_W-1:0] LAST_CHUNK = CHUNK_IDX_W'(CCE_CHUNKS - 1);
   localparam logic [WIN_POS_W-1:0] BEAT_STEP = WIN_POS_W'(BEAT_BYTES);
-  localparam logic [2:0] SIZE_16B = 3'd4;
-  localparam logic [1:0] BURST_INCR = 2'd1;
-  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
+
+  // 81 bytes a cce as 64 + 16 + 1, so that the address products need no multiplier
+  localparam int CCE_SHIFT_HIGH = 6;
+  localparam int CCE_SHIFT_LOW = 4;
+
+  if (2 ** CCE_SHIFT_HIGH + 2 ** CCE_SHIFT_LOW + 1 != CCE_BYTES) begin : g_cce_bytes
+    $fatal(1, "ht_bus_rdm: the cce shifts do not give %0d bytes", CCE_BYTES);
+  end
 
   // request address pipeline
   logic fetch_fire;
@@ -176,8 +181,10 @@ module ht_bus_rdm
     p1_base_r <= i_fetch_base;
     p1_cce_r <= i_fetch_cce;
     p1_count_r <= i_fetch_count;
-    p1_cce80_r <= (PROD_W'(i_fetch_cce) << 6) + (PROD_W'(i_fetch_cce) << 4);
-    p1_count80_r <= (LEN_W'(i_fetch_count) << 6) + (LEN_W'(i_fetch_count) << 4);
+    p1_cce80_r <= (PROD_W'(i_fetch_cce) << CCE_SHIFT_HIGH) +
+        (PROD_W'(i_fetch_cce) << CCE_SHIFT_LOW);
+    p1_count80_r <= (LEN_W'(i_fetch_count) << CCE_SHIFT_HIGH) +
+        (LEN_W'(i_fetch_count) << CCE_SHIFT_LOW);
 
     p2_base_r <= p1_base_r;
     p2_cce_r <= p1_cce_r;
@@ -210,7 +217,8 @@ module ht_bus_rdm
 
   // address issue
   assign ar_load = !ar_active_r && desc_ar_ptr_r != desc_wr_ptr_r;
-  assign to_page = (beat_r[PAGE_BEATS_W-1:4] == '1) ? BEATS_MAX - BEATS_W'(beat_r[3:0]) : BEATS_MAX;
+  assign to_page = (beat_r[PAGE_BEATS_W-1:BURST_LOG] == '1) ?
+      BEATS_MAX - BEATS_W'(beat_r[BURST_LOG-1:0]) : BEATS_MAX;
   assign beats = (rem_r < NBEATS_W'(to_page)) ? BEATS_W'(rem_r) : to_page;
   assign ar_issue = ar_active_r && page_ok_r && (!arvalid_r || i_axi_arready) &&
       reads_r != READS_W'(READS_MAX);
@@ -239,17 +247,24 @@ module ht_bus_rdm
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+      rem_r  <= '0;
+    end else if (ar_load) begin
+      beat_r <= desc_addr_r[desc_ar_ptr_r[DESC_IDX_W-1:0]][PAGE_BEATS_W-1:0];
+      rem_r  <= desc_beats_r[desc_ar_ptr_r[DESC_IDX_W-1:0]];
+    end else if (ar_issue) begin
+      beat_r <= beat_sum[PAGE_BEATS_W-1:0];
+      rem_r  <= rem_r - NBEATS_W'(beats);
+    end
+  end
+
   // a new page waits one cycle for its registered increment
   always_ff @(posedge i_clk) begin
     page_next_r <= page_r + 1'b1;
-    if (ar_load) begin
-      {page_r, beat_r} <= desc_addr_r[desc_ar_ptr_r[DESC_IDX_W-1:0]];
-      rem_r <= desc_beats_r[desc_ar_ptr_r[DESC_IDX_W-1:0]];
-    end else if (ar_issue) begin
-      beat_r <= beat_sum[PAGE_BEATS_W-1:0];
-      if (beat_sum[PAGE_BEATS_W]) page_r <= page_next_r;
-      rem_r <= rem_r - NBEATS_W'(beats);
-    end
+    if (ar_load) page_r <= desc_addr_r[desc_ar_ptr_r[DESC_IDX_W-1:0]][BEAT_ADDR_W-1:PAGE_BEATS_W];
+    else if (ar_issue && beat_sum[PAGE_BEATS_W]) page_r <= page_next_r;
     if (ar_issue) begin
       araddr_r <= {page_r, beat_r};
       arlen_r  <= AXI_LEN_W'(beats - 1'b1);
@@ -259,9 +274,9 @@ module ht_bus_rdm
   assign o_axi_arid = '0;
   assign o_axi_araddr = {araddr_r, OFFSET_W'(0)};
   assign o_axi_arlen = arlen_r;
-  assign o_axi_arsize = SIZE_16B;
-  assign o_axi_arburst = BURST_INCR;
-  assign o_axi_arcache = CACHE_MODIFIABLE;
+  assign o_axi_arsize = AXI_SIZE_BEAT;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_arcache = AXI_CACHE_MODIFIABLE;
   assign o_axi_arprot = '0;
   assign o_axi_arvalid = i_rst_n && arvalid_r;
 
@@ -341,7 +356,7 @@ module ht_bus_rdm
       win_old_r <= win_new_r;
       win_new_r <= i_axi_rdata;
       err_old_r <= err_new_r;
-      err_new_r <= i_axi_rresp[1];
+      err_new_r <= i_axi_rresp[AXI_RESP_ERROR_BIT];
     end
   end
 
@@ -377,7 +392,8 @@ module ht_bus_rdm
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> o_axi_arlen < AXI_LEN_W'(BURST_MAX)
-        && 9'(o_axi_araddr[11:4]) + 9'(o_axi_arlen) < 9'd256);
+        && (PAGE_BEATS_W + 1)'(o_axi_araddr[PAGE_LOG-1:OFFSET_W]) + (PAGE_BEATS_W + 1)'(o_axi_arlen)
+        < (PAGE_BEATS_W + 1)'(2 ** PAGE_BEATS_W));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READS_W'(READS_MAX));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> reads_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -409,6 +425,7 @@ module ht_bus_rdm
   // burst within RESP_BOUND cycles of the later of its address and the beat before it
   localparam int RESP_BOUND = 64;
   localparam int CHUNK_WAIT_MAX = 2;
+  localparam int CHUNK_WAIT_W = $clog2(CHUNK_WAIT_MAX + 1);
   localparam int GAP_BOUND = 2 * RESP_BOUND + 13;
   localparam int WAIT_W = $clog2(RESP_BOUND) + 1;
   localparam int GAP_W = $clog2(GAP_BOUND) + 1;
@@ -416,7 +433,7 @@ module ht_bus_rdm
   logic beat_owed;
   logic [WAIT_W-1:0] beat_wait_r;
   logic arready_low_r;
-  logic [1:0] chunk_low_r;
+  logic [CHUNK_WAIT_W-1:0] chunk_low_r;
   logic mem_kept_r;
 
   assign beat_owed = reads_r != READS_W'(arvalid_r);
@@ -432,7 +449,7 @@ module ht_bus_rdm
       arready_low_r <= o_axi_arvalid && !i_axi_arready;
       chunk_low_r   <= (o_chunk_valid && !i_chunk_ready) ? chunk_low_r + 1'b1 : '0;
       if ((arready_low_r && !i_axi_arready) ||
-          (chunk_low_r == 2'(CHUNK_WAIT_MAX) && !i_chunk_ready) ||
+          (chunk_low_r == CHUNK_WAIT_W'(CHUNK_WAIT_MAX) && !i_chunk_ready) ||
           (beat_owed && !i_axi_rvalid && beat_wait_r == WAIT_W'(RESP_BOUND - 1)))
         mem_kept_r <= 1'b0;
     end

@@ -10,10 +10,10 @@ module ht_bus_regs
     input  logic                   i_axil_awvalid,
     output logic                   o_axil_awready,
     input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
-    input  logic [            3:0] i_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] i_axil_wstrb,
     input  logic                   i_axil_wvalid,
     output logic                   o_axil_wready,
-    output logic [            1:0] o_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] o_axil_bresp,
     output logic                   o_axil_bvalid,
     input  logic                   i_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
@@ -21,7 +21,7 @@ module ht_bus_regs
     input  logic                   i_axil_arvalid,
     output logic                   o_axil_arready,
     output logic [AXIL_DATA_W-1:0] o_axil_rdata,
-    output logic [            1:0] o_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] o_axil_rresp,
     output logic                   o_axil_rvalid,
     input  logic                   i_axil_rready,
 
@@ -32,7 +32,7 @@ module ht_bus_regs
     output logic                   o_queue_doorbell,
     output logic [SLOT_WORD_W-1:0] o_queue_word,
     output logic [AXIL_DATA_W-1:0] o_queue_wdata,
-    output logic [            3:0] o_queue_wstrb,
+    output logic [AXIL_STRB_W-1:0] o_queue_wstrb,
     input  logic                   i_queue_done,
     input  logic                   i_queue_error,
 
@@ -43,13 +43,13 @@ module ht_bus_regs
     input logic [RING_IDX_W-1:0] i_ring_rsv,
 
     // ring registers
-    output logic [AXI_ADDR_W-5:0] o_ring_base,
-    output logic [RING_IDX_W-1:0] o_ring_size,
-    output logic [  RING_IDX_W:0] o_ring_span,
-    output logic [RING_IDX_W-1:0] o_ring_rd,
-    output logic                  o_ring_rd_write,
-    output logic                  o_ring_clear,
-    input  logic [RING_IDX_W-1:0] i_ring_wr,
+    output logic [RING_BASE_W-1:0] o_ring_base,
+    output logic [ RING_IDX_W-1:0] o_ring_size,
+    output logic [   RING_IDX_W:0] o_ring_span,
+    output logic [ RING_IDX_W-1:0] o_ring_rd,
+    output logic                   o_ring_rd_write,
+    output logic                   o_ring_clear,
+    input  logic [ RING_IDX_W-1:0] i_ring_wr,
 
     // job done
     input logic       i_job_done,
@@ -57,13 +57,10 @@ module ht_bus_regs
     input job_stats_t i_job_stats
 );
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam int IRQ_BITS = 2;
-  localparam int BASE_LO_W = 32 - 4;
-  localparam int BASE_HI_W = AXI_ADDR_W - 32;
-  localparam int WORD_ADDR_W = AXIL_ADDR_W - 2;
+  localparam int BASE_LO_W = AXIL_DATA_W - RECORD_LOG;
+  localparam int BASE_HI_W = AXI_ADDR_HI_W;
+  localparam int WORD_ADDR_W = AXIL_ADDR_W - AXIL_WORD_LOG;
   localparam logic [RING_IDX_W-1:0] SIZE_LIMIT = RING_IDX_W'(RING_SIZE_MAX);
 
   typedef enum logic [3:0] {
@@ -89,24 +86,17 @@ module ht_bus_regs
     WR_RESP
   } write_state_e;
 
-  function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
-                                              input logic [3:0] strb);
-    logic [31:0] merged;
-    for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return merged;
-  endfunction
-
   function automatic logic in_job_window(input logic [WORD_ADDR_W-SLOT_WORD_W-1:0] page);
-    return page == REG_JOB_BASE[AXIL_ADDR_W-1:SLOT_WORD_W+2];
+    return page == REG_JOB_BASE[AXIL_ADDR_W-1:SLOT_WORD_W+AXIL_WORD_LOG];
   endfunction
 
   function automatic write_kind_e write_kind(input logic [WORD_ADDR_W-1:0] word_addr,
-                                             input logic [3:0] strb);
+                                             input logic [AXIL_STRB_W-1:0] strb);
     if (in_job_window(word_addr[WORD_ADDR_W-1:SLOT_WORD_W])) begin
       return (word_addr[SLOT_WORD_W-1:0] == SLOT_WORD_W'(JW_RESERVED)) ? WK_DECERR : WK_JOB;
     end
     unique case ({
-      word_addr, 2'b00
+      word_addr, AXIL_WORD_LOG'(0)
     })
       REG_ID, REG_STATUS, REG_RING_WR, REG_RING_RSV: return WK_SLVERR;
       REG_STAT_PASSES, REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH: return WK_SLVERR;
@@ -138,14 +128,14 @@ module ht_bus_regs
   logic [WORD_ADDR_W-1:0] awaddr_r;
   logic w_held_r;
   logic [AXIL_DATA_W-1:0] wdata_r;
-  logic [3:0] wstrb_r;
+  logic [AXIL_STRB_W-1:0] wstrb_r;
   write_state_e wr_state_r;
   write_state_e wr_state_nxt;
   write_kind_e wr_kind_r;
   logic [AXIL_DATA_W-1:0] wr_old;
   logic [AXIL_DATA_W-1:0] wr_value_r;
-  logic [1:0] bresp_r;
-  logic [1:0] bresp_nxt;
+  logic [AXI_RESP_W-1:0] bresp_r;
+  logic [AXI_RESP_W-1:0] bresp_nxt;
   logic aw_fire;
   logic w_fire;
   logic b_fire;
@@ -171,9 +161,9 @@ module ht_bus_regs
   logic [WORD_ADDR_W-1:0] araddr_r;
   logic rvalid_r;
   logic [AXIL_DATA_W-1:0] rdata_r;
-  logic [1:0] rresp_r;
+  logic [AXI_RESP_W-1:0] rresp_r;
   logic [AXIL_DATA_W-1:0] read_data;
-  logic [1:0] read_resp;
+  logic [AXI_RESP_W-1:0] read_resp;
 
   assign aw_fire = i_axil_awvalid && o_axil_awready;
   assign w_fire = i_axil_wvalid && o_axil_wready;
@@ -198,7 +188,7 @@ module ht_bus_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_fire) awaddr_r <= i_axil_awaddr[AXIL_ADDR_W-1:2];
+    if (aw_fire) awaddr_r <= i_axil_awaddr[AXIL_ADDR_W-1:AXIL_WORD_LOG];
     if (w_fire) begin
       wdata_r <= i_axil_wdata;
       wstrb_r <= i_axil_wstrb;
@@ -209,13 +199,13 @@ module ht_bus_regs
   always_comb begin
     wr_old = '0;
     unique case ({
-      awaddr_r, 2'b00
+      awaddr_r, AXIL_WORD_LOG'(0)
     })
-      REG_IRQ_ENABLE: wr_old = 32'(irq_enable_r);
-      REG_RING_BASE_LO: wr_old = {base_lo_r, 4'b0000};
-      REG_RING_BASE_HI: wr_old = 32'(base_hi_r);
-      REG_RING_SIZE: wr_old = 32'(size_r);
-      REG_RING_RD: wr_old = 32'(rd_r);
+      REG_IRQ_ENABLE: wr_old = AXIL_DATA_W'(irq_enable_r);
+      REG_RING_BASE_LO: wr_old = {base_lo_r, RECORD_LOG'(0)};
+      REG_RING_BASE_HI: wr_old = AXIL_DATA_W'(base_hi_r);
+      REG_RING_SIZE: wr_old = AXIL_DATA_W'(size_r);
+      REG_RING_RD: wr_old = AXIL_DATA_W'(rd_r);
       default: wr_old = '0;
     endcase
   end
@@ -240,23 +230,23 @@ module ht_bus_regs
 
       WR_EXEC: begin
         wr_state_nxt = WR_RESP;
-        bresp_nxt = RESP_OKAY;
+        bresp_nxt = AXI_RESP_OKAY;
         unique case (wr_kind_r)
           WK_NONE: ;
-          WK_SLVERR: bresp_nxt = RESP_SLVERR;
-          WK_DECERR: bresp_nxt = RESP_DECERR;
+          WK_SLVERR: bresp_nxt = AXI_RESP_SLVERR;
+          WK_DECERR: bresp_nxt = AXI_RESP_DECERR;
           WK_IRQ_STATUS: irq_clear = wstrb_r[0] ? wdata_r[IRQ_BITS-1:0] : '0;
           WK_IRQ_ENABLE: irq_enable_we = 1'b1;
           WK_RING_BASE_LO, WK_RING_BASE_HI, WK_RING_SIZE: begin
             ring_we = !ring_refused;
-            if (ring_refused) bresp_nxt = RESP_SLVERR;
+            if (ring_refused) bresp_nxt = AXI_RESP_SLVERR;
           end
           WK_RING_RD: wr_state_nxt = WR_RD_SPAN;
           WK_DOORBELL, WK_JOB: begin
             o_queue_req  = 1'b1;
             wr_state_nxt = WR_QUEUE;
           end
-          default: bresp_nxt = RESP_DECERR;
+          default: bresp_nxt = AXI_RESP_DECERR;
         endcase
       end
 
@@ -265,13 +255,13 @@ module ht_bus_regs
       WR_RD_DECIDE: begin
         wr_state_nxt = WR_RESP;
         rd_accept = rd_in_range_r && (rd_new_span_r <= rd_wr_span_r);
-        bresp_nxt = rd_accept ? RESP_OKAY : RESP_SLVERR;
+        bresp_nxt = rd_accept ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end
 
       WR_QUEUE: begin
         if (i_queue_done) begin
           wr_state_nxt = WR_RESP;
-          bresp_nxt = i_queue_error ? RESP_SLVERR : RESP_OKAY;
+          bresp_nxt = i_queue_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         end
       end
 
@@ -291,7 +281,7 @@ module ht_bus_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
-      bresp_r <= RESP_OKAY;
+      bresp_r <= AXI_RESP_OKAY;
       wr_kind_r <= WK_NONE;
     end else begin
       wr_state_r <= wr_state_nxt;
@@ -334,7 +324,7 @@ module ht_bus_regs
       if (ring_we) begin
         rd_r <= '0;
         unique case (wr_kind_r)
-          WK_RING_BASE_LO: base_lo_r <= wr_value_r[31:4];
+          WK_RING_BASE_LO: base_lo_r <= wr_value_r[AXIL_DATA_W-1:RECORD_LOG];
           WK_RING_BASE_HI: base_hi_r <= wr_value_r[BASE_HI_W-1:0];
           WK_RING_SIZE: size_r <= wr_value_r[RING_IDX_W-1:0];
           default: ;
@@ -379,29 +369,29 @@ module ht_bus_regs
 
   always_comb begin
     read_data = '0;
-    read_resp = RESP_OKAY;
+    read_resp = AXI_RESP_OKAY;
     if (in_job_window(araddr_r[WORD_ADDR_W-1:SLOT_WORD_W])) begin
-      if (araddr_r[SLOT_WORD_W-1:0] == SLOT_WORD_W'(JW_RESERVED)) read_resp = RESP_DECERR;
+      if (araddr_r[SLOT_WORD_W-1:0] == SLOT_WORD_W'(JW_RESERVED)) read_resp = AXI_RESP_DECERR;
     end else begin
       unique case ({
-        araddr_r, 2'b00
+        araddr_r, AXIL_WORD_LOG'(0)
       })
         REG_ID: read_data = ID_VALUE;
-        REG_STATUS: read_data = 32'({i_waiting, i_running, i_jobs});
-        REG_IRQ_STATUS: read_data = 32'(irq_status_r);
-        REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
+        REG_STATUS: read_data = AXIL_DATA_W'({i_waiting, i_running, i_jobs});
+        REG_IRQ_STATUS: read_data = AXIL_DATA_W'(irq_status_r);
+        REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_r);
         REG_DOORBELL: read_data = '0;
-        REG_RING_BASE_LO: read_data = {base_lo_r, 4'b0000};
-        REG_RING_BASE_HI: read_data = 32'(base_hi_r);
-        REG_RING_SIZE: read_data = 32'(size_r);
-        REG_RING_WR: read_data = 32'(i_ring_wr);
-        REG_RING_RD: read_data = 32'(rd_r);
-        REG_RING_RSV: read_data = 32'(i_ring_rsv);
+        REG_RING_BASE_LO: read_data = {base_lo_r, RECORD_LOG'(0)};
+        REG_RING_BASE_HI: read_data = AXIL_DATA_W'(base_hi_r);
+        REG_RING_SIZE: read_data = AXIL_DATA_W'(size_r);
+        REG_RING_WR: read_data = AXIL_DATA_W'(i_ring_wr);
+        REG_RING_RD: read_data = AXIL_DATA_W'(rd_r);
+        REG_RING_RSV: read_data = AXIL_DATA_W'(i_ring_rsv);
         REG_STAT_PASSES: read_data = stats_r.passes;
         REG_STAT_RERUNS: read_data = stats_r.reruns;
         REG_STAT_ABORTS: read_data = stats_r.aborts;
         REG_STAT_DEPTH: read_data = stats_r.depth;
-        default: read_resp = RESP_DECERR;
+        default: read_resp = AXI_RESP_DECERR;
       endcase
     end
   end
@@ -419,7 +409,7 @@ module ht_bus_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_axil_arvalid && o_axil_arready) araddr_r <= i_axil_araddr[AXIL_ADDR_W-1:2];
+    if (i_axil_arvalid && o_axil_arready) araddr_r <= i_axil_araddr[AXIL_ADDR_W-1:AXIL_WORD_LOG];
     if (ar_held_r) begin
       rdata_r <= read_data;
       rresp_r <= read_resp;
@@ -457,36 +447,37 @@ module ht_bus_regs
   // response codes
   function automatic logic unmapped(input logic [WORD_ADDR_W-1:0] word_addr);
     logic [AXIL_ADDR_W-1:0] addr;
-    addr = {word_addr, 2'b00};
-    if (addr >= REG_JOB_BASE && addr < REG_JOB_BASE + 12'h100)
-      return addr == REG_JOB_BASE + 12'(4 * JW_RESERVED);
+    addr = {word_addr, AXIL_WORD_LOG'(0)};
+    if (addr >= REG_JOB_BASE && addr < REG_JOB_BASE + AXIL_ADDR_W'(SLOT_WORDS * AXIL_STRB_W))
+      return addr == REG_JOB_BASE + AXIL_ADDR_W'(JW_RESERVED * AXIL_STRB_W);
     return !(addr inside {REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_DOORBELL,
         REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_WR, REG_RING_RD, REG_RING_RSV,
         REG_STAT_PASSES, REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH});
   endfunction
 
   function automatic logic read_only(input logic [WORD_ADDR_W-1:0] word_addr);
-    return {word_addr, 2'b00} inside {REG_ID, REG_STATUS, REG_RING_WR, REG_RING_RSV,
+    return {word_addr, AXIL_WORD_LOG'(0)} inside {REG_ID, REG_STATUS, REG_RING_WR, REG_RING_RSV,
         REG_STAT_PASSES, REG_STAT_RERUNS, REG_STAT_ABORTS, REG_STAT_DEPTH};
   endfunction
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && unmapped(
       awaddr_r
-  ) |-> o_axil_bresp == RESP_DECERR);
+  ) |-> o_axil_bresp == AXI_RESP_DECERR);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && read_only(
       awaddr_r
-  ) |-> o_axil_bresp == RESP_SLVERR);
+  ) |-> o_axil_bresp == AXI_RESP_SLVERR);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axil_rvalid |-> o_axil_rresp == (unmapped(
       araddr_r
-  ) ? RESP_DECERR : RESP_OKAY));
+  ) ? AXI_RESP_DECERR : AXI_RESP_OKAY));
 
   // refused and empty writes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_state_r == WR_EXEC && bresp_nxt != RESP_OKAY |-> !ring_we && !irq_enable_we);
+      wr_state_r == WR_EXEC && bresp_nxt != AXI_RESP_OKAY |-> !ring_we && !irq_enable_we);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_state_r != WR_IDLE && wstrb_r == '0 |-> !ring_we && !rd_accept);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> bresp_nxt == RESP_OKAY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_accept |-> bresp_nxt == AXI_RESP_OKAY);
 `endif
 
 endmodule

@@ -80,6 +80,50 @@ package ht_pkg;
   localparam int RING_SIZE_MAX = 2 ** (RING_IDX_W - 1);
   localparam int RECORD_BYTES = 16;
 
+  // bus fields, alignment and codes
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int AXIL_WORD_LOG = $clog2(AXIL_STRB_W);
+  localparam int AXI_RESP_W = 2;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_CACHE_W = 4;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_ADDR_HI_W = AXI_ADDR_W - AXIL_DATA_W;
+  localparam int BEAT_LOG = $clog2(AXI_STRB_W);
+  localparam int BURST_LOG = $clog2(BURST_MAX);
+  localparam int PAGE_LOG = 12;
+  localparam int PAGE_BEATS_LOG = PAGE_LOG - BEAT_LOG;
+  localparam int RECORD_LOG = $clog2(RECORD_BYTES);
+  localparam int RING_BASE_W = AXI_ADDR_W - RECORD_LOG;
+  localparam int RNTIS_PER_WORD = AXIL_DATA_W / RNTI_W;
+  localparam int JOB_RNTI_LSB = 8;
+
+  // response bit 1 marks slverr and decerr, bit 0 only tells them apart
+  localparam int AXI_RESP_ERROR_BIT = 1;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_BEAT = AXI_SIZE_W'(BEAT_LOG);
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'd1;
+  localparam logic [AXI_CACHE_W-1:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+
+  // job size word
+  typedef struct packed {
+    logic [AXIL_DATA_W-JOB_RNTI_LSB-RNTI_COUNT_W-1:0] reserved_hi;
+    logic [RNTI_COUNT_W-1:0] rnti_count;
+    logic [JOB_RNTI_LSB-CAND_W-1:0] reserved_lo;
+    logic [CAND_W-1:0] cand_count;
+  } job_size_t;
+
+  // bytes under a set strobe from data, the others from old
+  function automatic logic [AXIL_DATA_W-1:0] merge_bytes(input logic [AXIL_DATA_W-1:0] old,
+                                                         input logic [AXIL_DATA_W-1:0] data,
+                                                         input logic [AXIL_STRB_W-1:0] strb);
+    logic [AXIL_DATA_W-1:0] merged;
+    for (int b = 0; b < AXIL_STRB_W; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
   // job queue
   localparam int SLOTS = 4;
   localparam int SLOT_W = $clog2(SLOTS);
