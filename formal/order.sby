@@ -16,9 +16,9 @@ timeout 240
 smtbmc yices
 
 [script]
-gate: read_slang -D FV_ASSUME_LEMMAS --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
-records: read_slang -D FV_ASSUME_LEMMAS -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
-reach: read_slang -D FV_ASSUME_LEMMAS -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_bus_wrm.sv fv_order.sv
+gate: read_slang -D FV_ASSUME_LEMMAS --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_regfile.sv ht_bus_wrm.sv fv_order.sv
+records: read_slang -D FV_ASSUME_LEMMAS -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_regfile.sv ht_bus_wrm.sv fv_order.sv
+reach: read_slang -D FV_ASSUME_LEMMAS -D FV_ONE_JOB_OPEN --top fv_order ht_pkg.sv ht_ram_sp.sv ht_search_lowest.sv fv_clkgate.sv ht_search_ret.sv ht_regfile.sv ht_bus_wrm.sv fv_order.sv
 prep -top fv_order
 memory_map
 opt -fast
@@ -29,6 +29,7 @@ $HT_ROOT/rtl/ht_ram_sp.sv
 $HT_ROOT/rtl/ht_search_lowest.sv
 $HT_ROOT/formal/fv_clkgate.sv
 $HT_ROOT/rtl/ht_search_ret.sv
+$HT_ROOT/rtl/ht_regfile.sv
 $HT_ROOT/rtl/ht_bus_wrm.sv
 $HT_ROOT/formal/fv_order.sv
 $HT_ROOT/formal/fv_wrm_env.svh

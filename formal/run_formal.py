@@ -79,6 +79,7 @@ STRUCTURE = {
         "gated": ["o_axi_arvalid", "o_axi_rready"],
     },
     "ht_bus_wrm": {
+        "files": ["ht_regfile.sv"],
         "readies": ["i_axi_awready", "i_axi_wready"],
         "valids": ["o_axi_awvalid", "o_axi_wvalid"],
         "gated": ["o_axi_awvalid", "o_axi_wvalid", "o_axi_bready"],
@@ -139,7 +140,9 @@ def run_structure(build):
     results = []
     for module, ports in STRUCTURE.items():
         lines = [
-            f"read_slang --top {module} {ROOT}/rtl/ht_pkg.sv {ROOT}/rtl/{module}.sv",
+            f"read_slang --top {module} " + " ".join(
+                f"{ROOT}/rtl/{name}" for name in ["ht_pkg.sv"] + ports.get("files", [])
+                + [f"{module}.sv"]),
             f"hierarchy -top {module}", "proc", "flatten", "memory_map", "opt_clean",
             "delete t:$*dff* t:$*dlatch*",
         ]

@@ -3,6 +3,7 @@ rtl/ht_tables_pkg.sv
 rtl/ht_scl_pkg.sv
 rtl/ht_ram_sp.sv
 rtl/ht_clkgate.sv
+rtl/ht_regfile.sv
 rtl/ht_bus_regs.sv
 rtl/ht_bus_queue.sv
 rtl/ht_bus_rdm.sv

@@ -12,10 +12,10 @@ module ht_bus_wrm
     input  job_stats_t i_rec_stats,
 
     // ring
-    input  logic [AXI_ADDR_W-5:0] i_ring_base,
-    input  logic [RING_IDX_W-1:0] i_ring_size,
-    input  logic                  i_ring_clear,
-    output logic [RING_IDX_W-1:0] o_ring_wr,
+    input  logic [RING_BASE_W-1:0] i_ring_base,
+    input  logic [ RING_IDX_W-1:0] i_ring_size,
+    input  logic                   i_ring_clear,
+    output logic [ RING_IDX_W-1:0] o_ring_wr,
 
     // job done
     output logic       o_job_done,
@@ -23,26 +23,26 @@ module ht_bus_wrm
     output job_stats_t o_job_stats,
 
     // axi4 master, write
-    output logic [  AXI_ID_W-1:0] o_axi_awid,
-    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
-    output logic [           2:0] o_axi_awsize,
-    output logic [           1:0] o_axi_awburst,
-    output logic [           3:0] o_axi_awcache,
-    output logic [           2:0] o_axi_awprot,
-    output logic                  o_axi_awvalid,
-    input  logic                  i_axi_awready,
-    output logic [AXI_DATA_W-1:0] o_axi_wdata,
-    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                  o_axi_wlast,
-    output logic                  o_axi_wvalid,
-    input  logic                  i_axi_wready,
-    // bit 1 marks slverr and decerr, bit 0 only tells them apart
+    output logic [   AXI_ID_W-1:0] o_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] o_axi_awsize,
+    output logic [AXI_BURST_W-1:0] o_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] o_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] o_axi_awprot,
+    output logic                   o_axi_awvalid,
+    input  logic                   i_axi_awready,
+    output logic [ AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                   o_axi_wlast,
+    output logic                   o_axi_wvalid,
+    input  logic                   i_axi_wready,
+    // only the error bit is read
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [           1:0] i_axi_bresp,
+    input  logic [ AXI_RESP_W-1:0] i_axi_bresp,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  i_axi_bvalid,
-    output logic                  o_axi_bready
+    input  logic                   i_axi_bvalid,
+    output logic                   o_axi_bready
 );
 
   localparam int REC_DEPTH = BURST_MAX;
@@ -52,20 +52,23 @@ module ht_bus_wrm
   localparam int BURST_IDX_W = $clog2(BURSTS);
   localparam int BURST_PTR_W = BURST_IDX_W + 1;
   localparam int STATS_DEPTH = 2;
-  localparam int STATS_PTR_W = $clog2(STATS_DEPTH) + 1;
-  localparam int BEATS_W = $clog2(BURST_MAX) + 1;
-  localparam int PAGE_BEATS_W = 8;
-  localparam int BEAT_ADDR_W = AXI_ADDR_W - 4;
+  localparam int STATS_IDX_W = $clog2(STATS_DEPTH);
+  localparam int STATS_PTR_W = STATS_IDX_W + 1;
+  localparam int BEATS_W = BURST_LOG + 1;
+  localparam int PAGE_BEATS_W = PAGE_BEATS_LOG;
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - BEAT_LOG;
   localparam int LOW_W = RING_IDX_W;
   localparam int HIGH_W = BEAT_ADDR_W - LOW_W;
   localparam logic [BEATS_W-1:0] BEATS_MAX = BEATS_W'(BURST_MAX);
-  localparam logic [2:0] SIZE_16B = 3'd4;
-  localparam logic [1:0] BURST_INCR = 2'd1;
-  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
   localparam int FRESH_W = 2;
 
+  // the ring base counts records and is used as a beat address
+  if (RECORD_BYTES != AXI_STRB_W) begin : g_record_beat
+    $fatal(1, "ht_bus_wrm: a record of %0d bytes is not one beat", RECORD_BYTES);
+  end
+
   // record fifo
-  record_t rec_mem_r[REC_DEPTH];
+  record_t rec_rdata;
   logic [REC_PTR_W-1:0] rec_wr_ptr_r;
   logic [REC_PTR_W-1:0] rec_as_ptr_r;
   logic [REC_PTR_W-1:0] rec_w_ptr_r;
@@ -78,7 +81,7 @@ module ht_bus_wrm
   logic pend_err_r;
 
   // job statistics fifo
-  job_stats_t stats_mem_r[STATS_DEPTH];
+  job_stats_t stats_rdata;
   logic [STATS_PTR_W-1:0] stats_wr_ptr_r;
   logic [STATS_PTR_W-1:0] stats_rd_ptr_r;
   logic stats_full;
@@ -139,10 +142,29 @@ module ht_bus_wrm
   assign rec_fire = i_rec_valid && o_rec_ready;
   assign rec_error = (i_rec.status == ST_BUS_ERROR) || (i_rec.status == ST_CONFIG_ERROR);
 
-  always_ff @(posedge i_clk) begin
-    if (rec_fire) rec_mem_r[rec_wr_ptr_r[REC_IDX_W-1:0]] <= i_rec;
-    if (rec_fire && i_rec_last) stats_mem_r[stats_wr_ptr_r[STATS_PTR_W-2:0]] <= i_rec_stats;
-  end
+  ht_regfile #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH($bits(record_t))
+  ) u_rec_mem (
+      .i_clk  (i_clk),
+      .i_we   (rec_fire),
+      .i_waddr(rec_wr_ptr_r[REC_IDX_W-1:0]),
+      .i_wdata(i_rec),
+      .i_raddr(rec_w_ptr_r[REC_IDX_W-1:0]),
+      .o_rdata(rec_rdata)
+  );
+
+  ht_regfile #(
+      .DEPTH(STATS_DEPTH),
+      .WIDTH($bits(job_stats_t))
+  ) u_stats_mem (
+      .i_clk  (i_clk),
+      .i_we   (rec_fire && i_rec_last),
+      .i_waddr(stats_wr_ptr_r[STATS_IDX_W-1:0]),
+      .i_wdata(i_rec_stats),
+      .i_raddr(stats_rd_ptr_r[STATS_IDX_W-1:0]),
+      .o_rdata(stats_rdata)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,8 +190,8 @@ module ht_bus_wrm
   end
 
   // ring address and burst limits
-  assign to_page = (low_sum_r[PAGE_BEATS_W-1:4] == '1) ?
-      BEATS_MAX - BEATS_W'(low_sum_r[3:0]) : BEATS_MAX;
+  assign to_page = (low_sum_r[PAGE_BEATS_W-1:BURST_LOG] == '1) ?
+      BEATS_MAX - BEATS_W'(low_sum_r[BURST_LOG-1:0]) : BEATS_MAX;
   assign to_end = (to_end_r >= RING_IDX_W'(BURST_MAX)) ? BEATS_MAX : BEATS_W'(to_end_r);
 
   always_ff @(posedge i_clk) begin
@@ -234,11 +256,11 @@ module ht_bus_wrm
   end
 
   assign o_axi_awid = '0;
-  assign o_axi_awaddr = {awaddr_r, 4'b0000};
+  assign o_axi_awaddr = {awaddr_r, BEAT_LOG'(0)};
   assign o_axi_awlen = awlen_r;
-  assign o_axi_awsize = SIZE_16B;
-  assign o_axi_awburst = BURST_INCR;
-  assign o_axi_awcache = CACHE_MODIFIABLE;
+  assign o_axi_awsize = AXI_SIZE_BEAT;
+  assign o_axi_awburst = AXI_BURST_INCR;
+  assign o_axi_awcache = AXI_CACHE_MODIFIABLE;
   assign o_axi_awprot = '0;
   assign o_axi_awvalid = i_rst_n && awvalid_r;
 
@@ -270,7 +292,7 @@ module ht_bus_wrm
 
   always_ff @(posedge i_clk) begin
     if (w_load) begin
-      wdata_r <= rec_mem_r[rec_w_ptr_r[REC_IDX_W-1:0]];
+      wdata_r <= rec_rdata;
       wlast_r <= w_burst_end;
     end
   end
@@ -283,7 +305,7 @@ module ht_bus_wrm
   // write responses in burst order
   assign o_axi_bready = i_rst_n;
   assign b_fire = i_axi_bvalid && o_axi_bready;
-  assign b_error = i_axi_bresp[1];
+  assign b_error = i_axi_bresp[AXI_RESP_ERROR_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,8 +336,7 @@ module ht_bus_wrm
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]])
-      job_stats_r <= stats_mem_r[stats_rd_ptr_r[STATS_PTR_W-2:0]];
+    if (b_fire && burst_last_r[burst_head_r[BURST_IDX_W-1:0]]) job_stats_r <= stats_rdata;
   end
 
   assign o_ring_wr   = ring_wr_r;
@@ -339,13 +360,18 @@ module ht_bus_wrm
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> o_axi_awlen < AXI_LEN_W'(BURST_MAX)
-        && 9'(o_axi_awaddr[11:4]) + 9'(o_axi_awlen) < 9'd256);
+        && (PAGE_BEATS_W + 1)'(o_axi_awaddr[PAGE_LOG-1:BEAT_LOG]) + (PAGE_BEATS_W + 1)'(o_axi_awlen)
+        < (PAGE_BEATS_W + 1)'(2 ** PAGE_BEATS_W));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> beats != '0 && RING_IDX_W'(beats) <= to_end_r && pos_r < i_ring_size);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     idx_r == pos_r + (lap_r ? i_ring_size : '0) || i_ring_size == '0 || i_ring_clear);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_count <= REC_PTR_W'(REC_DEPTH) && unassigned <= rec_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_fire |-> rec_count != REC_PTR_W'(REC_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> rec_count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_fire && i_rec_last |-> !stats_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     burst_count <= BURST_PTR_W'(BURSTS)
         && BURST_PTR_W'(burst_w_ptr_r - burst_head_r) <= burst_count);
