@@ -159,7 +159,9 @@ after its last chunk, which frees its descriptor.
 Write master
 ------------
 
-Records enter a 16-entry FIFO. After a job's last record, intake stops until
+Records enter a 16-entry FIFO, whose rows are held in a register file
+(``ht_regfile``, flops with an unclocked read) while the pointers stay in the
+master. After a job's last record, intake stops until
 that record has been placed in a burst, so a burst never holds records of two
 jobs. The ring position of the next burst is kept as ``pos`` (0 to size - 1), a
 lap bit and the index modulo twice the size. Two registered stages derive the
@@ -175,7 +177,7 @@ ahead of their address. Write responses arrive in burst order. Each one sets
 ``RING_WR`` to the index stored with its burst, whatever the response, and a
 response other than OKAY is remembered for the job. The response of a job's
 last burst pulses job done with the job's error flag and statistics, which were
-taken from the last record into a two-entry FIFO.
+taken from the last record into a two-entry FIFO in a second register file.
 
 Assertions
 ----------

@@ -72,6 +72,7 @@ PROOFS = [
 
 # no valid output may follow a ready input within the cycle, and reset gates every
 # valid and ready output
+# files lists the sources a module needs besides the package
 STRUCTURE = {
     "ht_bus_rdm": {
         "readies": ["i_axi_arready"],

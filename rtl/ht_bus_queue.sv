@@ -433,12 +433,14 @@ module ht_bus_queue
     if (ld_data_r) begin
       unique case (ld_data_word_r)
         SLOT_WORD_W'(JW_LLR_LO): hdr_r.llr_base[AXIL_DATA_W-1:0] <= ram_rdata;
-        SLOT_WORD_W'(JW_LLR_HI):
-        hdr_r.llr_base[AXI_ADDR_W-1:AXIL_DATA_W] <= ram_rdata[AXI_ADDR_HI_W-1:0];
+        SLOT_WORD_W'(JW_LLR_HI): begin
+          hdr_r.llr_base[AXI_ADDR_W-1:AXIL_DATA_W] <= ram_rdata[AXI_ADDR_HI_W-1:0];
+        end
         SLOT_WORD_W'(JW_SIZE): hdr_r.rnti_count <= ram_size.rnti_count;
         SLOT_WORD_W'(JW_RNTI01): hdr_r.rnti[0+:RNTIS_PER_WORD] <= ram_rdata;
-        SLOT_WORD_W'(JW_RNTI23):
-        hdr_r.rnti[RNTIS_PER_WORD+:RNTIS_PER_WORD] <= ld_opt_written_r[0] ? ram_rdata : '0;
+        SLOT_WORD_W'(JW_RNTI23): begin
+          hdr_r.rnti[RNTIS_PER_WORD+:RNTIS_PER_WORD] <= ld_opt_written_r[0] ? ram_rdata : '0;
+        end
         default: ;
       endcase
       for (int s = 0; s < 2; s++) begin
