@@ -195,12 +195,21 @@ module ht_bus_wrm
   assign to_end = (to_end_r >= RING_IDX_W'(BURST_MAX)) ? BEATS_MAX : BEATS_W'(to_end_r);
 
   always_ff @(posedge i_clk) begin
-    low_sum_r <= {1'b0, i_ring_base[LOW_W-1:0]} + {1'b0, pos_r};
-    to_end_r <= i_ring_size - pos_r;
+    if (!i_rst_n) begin
+      low_sum_r <= '0;
+      to_end_r  <= '0;
+      limit_r   <= '0;
+    end else begin
+      low_sum_r <= {1'b0, i_ring_base[LOW_W-1:0]} + {1'b0, pos_r};
+      to_end_r  <= i_ring_size - pos_r;
+      limit_r   <= (to_page < to_end) ? to_page : to_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     beat_addr_r <= {
       i_ring_base[BEAT_ADDR_W-1:LOW_W] + HIGH_W'(low_sum_r[LOW_W]), low_sum_r[LOW_W-1:0]
     };
-    limit_r <= (to_page < to_end) ? to_page : to_end;
   end
 
   // burst decision
