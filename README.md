@@ -301,7 +301,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (86 s of simulation) | `make gates-top` |
-| `ht_bus` netlist replay of `target36` in Icarus (9,310 cycles), on the netlist of `make synth TOP=ht_bus` (28,189 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
+| `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles), on the netlist of `make synth TOP=ht_bus` (28,383 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,858 cycles), slow / fast corner | reported, not targeted | 21.26 / 29.38 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 327.5 / 452.5 nJ | `make power` |
 
@@ -342,7 +342,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, three of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen`, `ht_ratercv` and `ht_sclpay` have not been run, `ht_scllane` has the issue below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
-| The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs` (about 15 more flops) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the change is checked by `status_wait`, `status_start`, `ring_strobes` and the `regs` proof |
+| The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs`, and before the reset of the ring-room, address-issue and burst-limit state and the register files of the write master (about 200 more cells at synthesis) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the changes are checked by `status_wait`, `status_start`, `ring_strobes`, the `regs`, `rdm`, `wrm` and `order` proofs and the top-level tests |
 | The `ht_pmsort` and `ht_crcsel` layouts ran on the RTL before the sibling order of the sorter and the clock gates of the CRC batch stages | not run again since; both units were synthesized alone after the change and meet the clock (Measured results) |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full | the block flow has run `ht_sclnode` through pin placement on the final layout of `ht_sclrank`, and `ht_sclcore` through floorplan on abstracts of its blocks from `2_floorplan`, both on the RTL before the finer clock gates; every block must first pass `make pnr` with the block settings (routing on M2 to M5), and `ht_sclseq`, `ht_sclline`, `ht_sclpay` and `ht_scllane` have not |
 | A parent's die is sized from 30% utilization with its blocks counted at their full area, so `ht_sclnode` gets a 252 µm die in which its standard cells take about 5% of the free area, and `ht_sclcore` a 609 µm die | a block's own die already holds its whitespace at 30%; a denser parent has not been tried |
