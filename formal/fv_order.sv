@@ -583,7 +583,7 @@ module fv_order
       for (int s = 0; s < REC_DEPTH; s++) begin
         data_slot = REC_IDX_W'(s);
         data_age  = data_slot - u_wrm.rec_w_ptr_r[REC_IDX_W-1:0];
-        fifo_rec  = u_wrm.rec_mem_r[data_slot];
+        fifo_rec  = u_wrm.u_rec_mem.mem_r[data_slot];
         if (REC_PTR_W'(data_age) < u_wrm.rec_count) begin
           assert (fifo_rec.cand == fifo_id_r[data_slot].cand);
           if (fifo_id_r[data_slot] == follow_id) assert (carries(fifo_rec, follow_rec_r));
