@@ -9,6 +9,8 @@ module tb_sclcore;
   localparam int CYCLES_MAX = 3000;
   localparam int LINE_PASSES = 160;
   localparam int MU_MAX = 52;
+  // the reset lands inside the pass, which is shorter at the small size
+  localparam int RESET_CYCLES = (NMAX < 512) ? 300 : 700;
 
   // llr patterns of a pass
   typedef enum int {
@@ -112,6 +114,8 @@ module tb_sclcore;
   int stop_in_final;
   int stop_end_wait;
   int stop_node;
+  int skipped_codes;
+  int skipped_draws;
   pass_result_t last_expect;
 
   // node classes met in a pass, and outcomes seen with each class at each list size
@@ -535,8 +539,34 @@ module tb_sclcore;
     return other;
   endfunction
 
+  // mother code of TS 38.212 clause 5.3.1 before the package limits it to NMAX
+  function automatic int standard_n_log(int a, int level);
+    int k;
+    int e;
+    int c;
+    int n1;
+    int n2;
+    int n;
+    k  = a + CRC_W;
+    e  = CCE_LLRS * level;
+    c  = ref_ceil_log2(e);
+    n1 = c;
+    if (c > 0 && 8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e) n1 = c - 1;
+    n2 = ref_ceil_log2(8 * k);
+    n  = (n1 < n2) ? n1 : n2;
+    if (n > 9) n = 9;
+    if (n < N_LOG_MIN) n = N_LOG_MIN;
+    return n;
+  endfunction
+
+  // codes whose mother code is above NMAX are left out, since the package decodes them with a
+  // shorter code than the standard's
   function automatic void add_code(ref code_t codes[$], ref string names[$], input code_t code,
                                    input string name, input int n_log, input rm_mode_e mode);
+    if (n_log > NMAX_LOG) begin
+      skipped_codes++;
+      return;
+    end
     if (int'(code.n_log) != n_log || code.mode != mode) begin
       $display("ERROR code %s has n %0d mode %s", name, code.n_log, code.mode.name());
       errors++;
@@ -556,6 +586,18 @@ module tb_sclcore;
     return code;
   endfunction
 
+  // random candidate whose mother code fits NMAX, drawn again otherwise
+  task automatic random_code(output code_t code, output int a, output int level);
+    forever begin
+      level = 1 << $urandom_range(0, 4);
+      a = int'($urandom_range(A_MIN, A_MAX));
+      if (a + CRC_W > CCE_LLRS * level) a = CCE_LLRS * level - CRC_W;
+      if (standard_n_log(a, level) <= NMAX_LOG) break;
+      skipped_draws++;
+    end
+    code = ref_code(a, level);
+  endtask
+
   // line around the metric of the pass without a line, most of them cross somewhere; the rerun
   // field is zero in a third of the words and random otherwise, and a word of shape 7 is open
   function automatic line_t pick_line(int shape, pass_result_t plain, logic [MU_W-1:0] mu);
@@ -563,7 +605,7 @@ module tb_sclcore;
     int metric;
     int reach;
     metric = int'(plain.metric);
-    reach = (mu == 0) ? 65535 : 256 * metric / int'(mu);
+    reach  = (mu == 0) ? 65535 : 256 * metric / int'(mu);
     if (reach > 65535) reach = 65535;
     line = line_t'(LINE_DEFAULT);
     line.rerun = ($urandom_range(0, 2) == 0) ? '0 : 8'($urandom);
@@ -610,6 +652,8 @@ module tb_sclcore;
     nodes_on = 1'b1;
 
     passes = 0;
+    skipped_codes = 0;
+    skipped_draws = 0;
     found_count = 0;
     abort_count = 0;
     parity_aborts = 0;
@@ -631,6 +675,12 @@ module tb_sclcore;
     add_code(codes, names, ref_code(60, 4), "n512_a60_l4_punct", 9, RM_PUNCTURE);
     add_code(codes, names, ref_code(96, 8), "n512_a96_l8_rep", 9, RM_REPEAT);
     add_code(codes, names, ref_code(12, 16), "n512_a12_l16_rep", 9, RM_REPEAT);
+    $display("NMAX %0d, PE %0d: %0d of %0d codes above NMAX skipped", NMAX, PE, skipped_codes,
+             skipped_codes + codes.size());
+    if (codes.size() == 0) begin
+      $display("TEST sclcore FAIL: no code fits NMAX %0d", NMAX);
+      $finish;
+    end
 
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -663,10 +713,7 @@ module tb_sclcore;
       int level;
       int a;
       llr_kind_e kind_e;
-      level = 1 << $urandom_range(0, 4);
-      a = int'($urandom_range(A_MIN, A_MAX));
-      if (a + CRC_W > CCE_LLRS * level) a = CCE_LLRS * level - CRC_W;
-      code = ref_code(a, level);
+      random_code(code, a, level);
       kind_e = llr_kind_e'($urandom_range(LLR_CLEAN, LLR_OTHER_RNTI));
       list8 = bit'($urandom_range(0, 1));
       rnti_count = int'($urandom_range(1, 4));
@@ -689,7 +736,10 @@ module tb_sclcore;
     // reset in the middle of a pass, then a clean pass
     begin
       code_t code;
-      code = ref_code(60, 4);
+      int level;
+      level = 4;
+      while (standard_n_log(60, level) > NMAX_LOG) level /= 2;
+      code = ref_code(60, level);
       for (int t = 0; t < RNTI_MAX; t++) rnti[t] = 16'($urandom);
       payload = {$urandom, $urandom, $urandom};
       make_llrs(code, LLR_NOISY, payload, rnti[0], d);
@@ -700,12 +750,19 @@ module tb_sclcore;
       pass_cfg.list8 = 1'b1;
       pass_cfg.rnti_count = 3'd1;
       pass_cfg.rnti[0] = rnti[0];
+      pass_cfg.line = line_t'(LINE_DEFAULT);
+      pass_cfg.mu = bank_mu(code, d);
       pass_valid = 1'b1;
       while (!pass_ready) @(negedge clk);
       @(posedge clk);
       #1 pass_valid = 1'b0;
-      repeat (700) @(posedge clk);
-      #1 rst_n = 1'b0;
+      repeat (RESET_CYCLES) @(posedge clk);
+      #1;
+      if (result_valid) begin
+        $display("ERROR pass ended before the reset at %0d cycles", RESET_CYCLES);
+        errors++;
+      end
+      rst_n = 1'b0;
       @(posedge clk);
       #1;
       if (pass_ready || result_valid || upd_valid || ch_rd_en || sort_start || dec_end) begin
@@ -727,10 +784,10 @@ module tb_sclcore;
       int rerun_dropped;
       rerun_kept = 0;
       rerun_dropped = 0;
-      line_runs  = 0;
+      line_runs = 0;
       line_found = 0;
-      line_crc   = 0;
-      line_hits  = 0;
+      line_crc = 0;
+      line_hits = 0;
       for (int idx = 0; idx < LINE_PASSES; idx++) begin
         code_t code;
         string name;
@@ -746,10 +803,7 @@ module tb_sclcore;
           code = codes[c];
           name = names[c];
         end else begin
-          level = 1 << $urandom_range(0, 4);
-          a = int'($urandom_range(A_MIN, A_MAX));
-          if (a + CRC_W > CCE_LLRS * level) a = CCE_LLRS * level - CRC_W;
-          code = ref_code(a, level);
+          random_code(code, a, level);
           name = $sformatf("a%0d level%0d", a, level);
         end
         shape = idx % 8;
@@ -799,6 +853,7 @@ module tb_sclcore;
 
     $display("passes %0d, found %0d, aborts %0d (parity bit %0d, rnti bit %0d)", passes,
              found_count, abort_count, parity_aborts, rnti_aborts);
+    $display("random draws above NMAX skipped %0d", skipped_draws);
     for (int n = 5; n <= NMAX_LOG; n++) begin
       $display("N=%0d: longest pass with nodes %0d cycles at L=8, %0d cycles at L=2", 1 << n,
                max_cycles[1][n], max_cycles[0][n]);
