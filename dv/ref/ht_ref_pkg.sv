@@ -111,16 +111,18 @@ package ht_ref_pkg;
       for (int n = e; n < size; n++) prefrozen[ref_subblock(size, n)] = 1'b1;
     end
 
-    // k most reliable remaining positions
+    // k most reliable remaining positions, searched over the whole sequence because below NMAX
+    // 512 its first NMAX entries miss positions under N
     for (int i = 0; i < NMAX; i++) frozen[i] = 1'b1;
     taken = 0;
-    for (int r = NMAX - 1; r >= 0 && taken < k; r--) begin
+    for (int r = $size(REL_SEQ) - 1; r >= 0 && taken < k; r--) begin
       int q = int'(REL_SEQ[r]);
       if (q < size && !prefrozen[q]) begin
         frozen[q] = 1'b0;
         taken++;
       end
     end
+    if (taken != k) $error("ref_tables: %0d information positions for K %0d", taken, k);
 
     ref_interleaver(k, role);
 
