@@ -30,9 +30,10 @@ VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
 	-O2 --output-groups 8 --build-jobs $(JOBS) -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 UNITS := frozen pmsort sclnode sclcore ccecache ratercv
 
-# units that layout takes at the small package size (syn/pnr/reduce_pkg.py) are also tested there
+# units that layout takes at the small package size (syn/pnr/reduce_pkg.py) are also tested there,
+# and so is the core, which sums a repetition node in several chunks only below PE 32
 SMALL := $(BUILD)/pkg_small
-SMALL_UNITS := frozen ratercv
+SMALL_UNITS := frozen ratercv sclcore
 SMALL_TABLES := $(BUILD)/vectors/tables_small.txt
 SMALL_BUILDS := $(foreach u,$(SMALL_UNITS),$(BUILD)/unit_$(u)_small/Vtb)
 

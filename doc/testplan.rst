@@ -1204,3 +1204,35 @@ that restate a rule independently of the model's code.
        sum of depths over the sum of K of every aborted pass is under 40%,
        and nothing is detected, with and without the adaptive list. Prints
        ``MEASURE ref_abort_depth``.
+
+Unit tests
+----------
+
+The unit testbenches (``dv/unit``) run before the top-level tests in ``make
+test``. Those of the front end are described in *Front end* and those of the
+sorter and node decoder in *Path metric sorter, CRC selector and node
+decoder*, section Verification. The core's testbench is listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``unit.sclcore``
+     - ``ht_sclcore`` with the real sorter and CRC unit, every result checked
+       against ``ref_decode_pass``. Ten codes from ``N`` = 32 to 512 in all
+       three rate-matching modes, each with eight LLR patterns at list sizes 8
+       and 2, then 60 random candidates (every second one decoded leaf by
+       leaf), a reset inside a pass followed by a clean pass, and 160 passes
+       with metric lines. It fails when a pass takes more than 3,000 cycles,
+       when a node class at either list size misses a pass with equal metrics,
+       a find, a CRC abort or a line abort, and when a line outcome or a stop
+       beside a fork in flight or a node is never reached.
+   * - ``unit.sclcore_small``
+     - The same testbench at the small package (PE 8, NMAX 128). A code whose
+       mother code of clause 5.3.1 (with ``nmax`` = 9) is above ``NMAX`` is
+       skipped and counted, which leaves 5 of the 10 listed codes and level 1
+       for the random candidates. It fails when no code is left, and when no
+       repetition node is summed in more than one chunk, which happens only
+       below PE 32 (the 32-leaf node at the start of the ``N`` = 128, ``K`` =
+       44 code).

@@ -115,6 +115,7 @@ module tb_sclcore;
   int stop_end_wait;
   int stop_node;
   int skipped_codes;
+  int rep_chunked;
   int skipped_draws;
   pass_result_t last_expect;
 
@@ -402,6 +403,13 @@ module tb_sclcore;
     end
   end
 
+  // repetition nodes summed in more than one chunk, which happens only at a small PE
+  always_ff @(posedge clk) begin
+    if (rst_n && u_dut.sum_valid && u_dut.sum_end && !u_dut.sum_first
+        && u_dut.node_class == NODE_REP)
+      rep_chunked++;
+  end
+
   // line stops that race a fork in flight, the end of the tree or the final selection
   always_ff @(posedge clk) begin
     if (rst_n && u_dut.line_go) begin
@@ -665,9 +673,10 @@ module tb_sclcore;
     result_ready = 1'b0;
     foreach (tab_a[b]) tab_a[b] = 12;
 
-    // codes: n = 5 and 6 built by hand, the others from the code construction
+    // codes: n = 5, 6 and 7 built by hand, the others from the code construction
     add_code(codes, names, small_code(4, 5), "n32_a4", 5, RM_REPEAT);
     add_code(codes, names, small_code(20, 6), "n64_a20", 6, RM_REPEAT);
+    add_code(codes, names, small_code(20, 7), "n128_a20_rep", 7, RM_REPEAT);
     add_code(codes, names, ref_code(20, 1), "n128_a20_l1_punct", 7, RM_PUNCTURE);
     add_code(codes, names, ref_code(60, 1), "n128_a60_l1_short", 7, RM_SHORTEN);
     add_code(codes, names, ref_code(40, 2), "n256_a40_l2_punct", 8, RM_PUNCTURE);
@@ -854,6 +863,11 @@ module tb_sclcore;
     $display("passes %0d, found %0d, aborts %0d (parity bit %0d, rnti bit %0d)", passes,
              found_count, abort_count, parity_aborts, rnti_aborts);
     $display("random draws above NMAX skipped %0d", skipped_draws);
+    $display("repetition nodes summed in more than one chunk %0d", rep_chunked);
+    if (!u_dut.REP_ONE_CHUNK && rep_chunked == 0) begin
+      $display("ERROR node coverage: no repetition node summed in more than one chunk");
+      errors++;
+    end
     for (int n = 5; n <= NMAX_LOG; n++) begin
       $display("N=%0d: longest pass with nodes %0d cycles at L=8, %0d cycles at L=2", 1 << n,
                max_cycles[1][n], max_cycles[0][n]);
