@@ -156,8 +156,9 @@ NMAX 128, the smallest NMAX that carries a level-1 code. LIST stays 8 at both.
 `ht_frozen` streams the positions below NMAX of the 512-entry reliability
 sequence in sequence order, and `ht_ratercv` writes its sub-block runs for every
 N from 128 up to NMAX. `make test` runs both units at the small size as well
-(`unit.frozen_small`, `unit.ratercv_small`), and no top-level test runs at a
-reduced size. `ht_sclcore` is laid out unit by unit: `ht_scllane` (at the
+(`unit.frozen_small`, `unit.ratercv_small`), and the core testbench too
+(`unit.sclcore_small`), with the codes whose mother code fits NMAX. No
+top-level test runs at a reduced size. `ht_sclcore` is laid out unit by unit: `ht_scllane` (at the
 reduced size), `ht_sclpay`, `ht_sclrank`, `ht_sclseq` and `ht_sclline` are units
 of their own, and `ht_sclnode` and `ht_sclcore` are parents that hold them as
 hard blocks.
