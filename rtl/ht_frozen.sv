@@ -22,13 +22,15 @@ module ht_frozen
     output node_class_e                     o_node_class,
     output logic         [       CRC_W-1:0] o_crc_init,
 
-    input logic [1:0] i_bank_gate_en
+    input logic [BANKS-1:0] i_bank_gate_en
 );
 
   localparam int LANES = FRZ_ROW_BITS;
   localparam int LANE_W = $clog2(LANES);
   localparam int QUAD = 4;
   localparam int QUADS = LANES / QUAD;
+  localparam int QUAD_PREFIX_W = $clog2(QUAD);
+  localparam int QUAD_COUNT_W = $clog2(QUAD + 1);
   localparam int STREAM_CYCLES = NMAX / LANES;
   localparam int CYCLE_W = $clog2(STREAM_CYCLES);
   localparam int LANE_COUNT_W = LANE_W + 1;
@@ -45,6 +47,10 @@ module ht_frozen
   localparam int POS_W = E_W + 2;
   localparam int TIMER_W = 8;
   localparam int BUILD_CYCLES_MAX = 128;
+
+  // constant and repeated bits of the prefix counts, the pattern lanes and the split flags, which
+  // synthesis removes from the build datapath
+  localparam int MERGED_BUILD_BITS = 116;
 
   // nodes below CLASS_SPLIT are classified one cycle after the others
   localparam int CLASS_SPLIT = 16;
@@ -161,22 +167,22 @@ module ht_frozen
   endfunction
 
   // exclusive prefix count inside each quad of lanes
-  function automatic logic [LANES-1:0][1:0] quad_prefix(input logic [LANES-1:0] bits);
-    logic [LANES-1:0][1:0] prefix;
+  function automatic logic [LANES-1:0][QUAD_PREFIX_W-1:0] quad_prefix(input logic [LANES-1:0] bits);
+    logic [LANES-1:0][QUAD_PREFIX_W-1:0] prefix;
     for (int q = 0; q < QUADS; q++) begin
-      prefix[QUAD*q] = 2'd0;
+      prefix[QUAD*q] = '0;
       for (int m = 1; m < QUAD; m++) begin
-        prefix[QUAD*q+m] = prefix[QUAD*q+m-1] + 2'(bits[QUAD*q+m-1]);
+        prefix[QUAD*q+m] = prefix[QUAD*q+m-1] + QUAD_PREFIX_W'(bits[QUAD*q+m-1]);
       end
     end
     return prefix;
   endfunction
 
-  function automatic logic [QUADS-1:0][2:0] quad_count(input logic [LANES-1:0] bits);
-    logic [QUADS-1:0][2:0] count;
+  function automatic logic [QUADS-1:0][QUAD_COUNT_W-1:0] quad_count(input logic [LANES-1:0] bits);
+    logic [QUADS-1:0][QUAD_COUNT_W-1:0] count;
     for (int q = 0; q < QUADS; q++) begin
       count[q] = '0;
-      for (int m = 0; m < QUAD; m++) count[q] += 3'(bits[QUAD*q+m]);
+      for (int m = 0; m < QUAD; m++) count[q] += QUAD_COUNT_W'(bits[QUAD*q+m]);
     end
     return count;
   endfunction
@@ -188,9 +194,9 @@ module ht_frozen
   code_t code_r;
   logic bank_r;
   logic tag_hit;
-  logic [1:0] tag_valid_r;
-  logic [1:0][K_W-1:0] tag_k_r;
-  logic [1:0][E_W-1:0] tag_e_r;
+  logic [BANKS-1:0] tag_valid_r;
+  logic [BANKS-1:0][K_W-1:0] tag_k_r;
+  logic [BANKS-1:0][E_W-1:0] tag_e_r;
   logic build_fire;
   logic init_en;
   logic issuing;
@@ -223,8 +229,8 @@ module ht_frozen
   logic p4_valid_r;
   logic [CYCLE_W-1:0] p4_cycle_r;
   logic [LANES-1:0] p4_ok_r;
-  logic [LANES-1:0][1:0] p4_prefix_r;
-  logic [QUADS-1:0][2:0] p4_count_r;
+  logic [LANES-1:0][QUAD_PREFIX_W-1:0] p4_prefix_r;
+  logic [QUADS-1:0][QUAD_COUNT_W-1:0] p4_count_r;
   logic p5_valid_r;
   logic [CYCLE_W-1:0] p5_cycle_r;
   logic [LANES-1:0] p5_ok_r;
@@ -245,8 +251,8 @@ module ht_frozen
   logic r3_valid_r;
   logic [LANES-1:0] r3_keep_r;
   logic [LANES-1:0][ROLE_W-1:0] r3_role_r;
-  logic [LANES-1:0][1:0] r3_prefix_r;
-  logic [QUADS-1:0][2:0] r3_count_r;
+  logic [LANES-1:0][QUAD_PREFIX_W-1:0] r3_prefix_r;
+  logic [QUADS-1:0][QUAD_COUNT_W-1:0] r3_count_r;
   logic r4_valid_r;
   logic [LANES-1:0] r4_keep_r;
   logic [LANES-1:0][ROLE_W-1:0] r4_role_r;
@@ -268,11 +274,11 @@ module ht_frozen
   node_class_e node_class[NMAX];
 
   // bank storage
-  logic [1:0][NMAX-1:0] bank_frozen;
-  logic [1:0][K_MAX-1:0][ROLE_W-1:0] bank_role;
-  node_class_e [1:0][NMAX-1:0] bank_class;
-  logic [1:0][CRC_W-1:0] bank_crc_init;
-  logic [1:0][N_LOG_W-1:0] bank_n_log;
+  logic [BANKS-1:0][NMAX-1:0] bank_frozen;
+  logic [BANKS-1:0][K_MAX-1:0][ROLE_W-1:0] bank_role;
+  node_class_e [BANKS-1:0][NMAX-1:0] bank_class;
+  logic [BANKS-1:0][CRC_W-1:0] bank_crc_init;
+  logic [BANKS-1:0][N_LOG_W-1:0] bank_n_log;
 
   // read ports
   logic [NMAX-1:0] rd_frozen;
@@ -337,7 +343,10 @@ module ht_frozen
   end
 
   always_ff @(posedge i_clk) begin
-    if (build_fire) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+      bank_r <= 1'b0;
+    end else if (build_fire) begin
       code_r <= i_build_code;
       bank_r <= i_build_bank;
     end
@@ -348,9 +357,7 @@ module ht_frozen
   end
 
   // build datapath, clocked only while a build runs
-  // synthesis removes 116 of these flops, the constant and repeated bits of the prefix counts,
-  // the pattern lanes and the split flags, and the merged bits of p1_pos_r (none at NMAX 512,
-  // one at NMAX 256)
+  // synthesis also merges bits of p1_pos_r (none at NMAX 512, one at NMAX 256)
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -393,7 +400,7 @@ module ht_frozen
             r5_high_mask_r,
             split_flags_r
           }
-      ) - 116 - STREAM_MERGED_BITS)
+      ) - MERGED_BUILD_BITS - STREAM_MERGED_BITS)
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
@@ -620,7 +627,7 @@ module ht_frozen
   end
 
   // table banks in gated flops, with a gate for each part that a build writes at its own time
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic build_here;
     logic frozen_clk;
     logic role_clk;

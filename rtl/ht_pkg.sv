@@ -52,6 +52,10 @@ package ht_pkg;
   localparam int BANK_ROW_LLRS = PE;
   localparam int BANK_ROWS = NMAX / BANK_ROW_LLRS;
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int BANK_READ_ROWS = 2;
+
+  // channel and table banks, one written while the decoder reads the other
+  localparam int BANKS = 2;
 
   // decoder tables
   localparam int LEAF_W = NMAX_LOG;

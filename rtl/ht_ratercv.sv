@@ -23,12 +23,12 @@ module ht_ratercv
     output logic [MU_W-1:0] o_done_mu,
 
     // decoder read port, data one cycle after the request
-    input  logic                                     i_rd_en,
-    input  logic                                     i_rd_bank,
-    input  logic [1:0][   BANK_ROW_W-1:0]            i_rd_row,
-    output logic [1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] o_rd_data,
+    input  logic                                                    i_rd_en,
+    input  logic                                                    i_rd_bank,
+    input  logic [BANK_READ_ROWS-1:0][   BANK_ROW_W-1:0]            i_rd_row,
+    output logic [BANK_READ_ROWS-1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] o_rd_data,
 
-    input logic [1:0] i_bank_gate_en
+    input logic [BANKS-1:0] i_bank_gate_en
 );
 
   localparam int LANES = CHUNK_LLRS;
@@ -56,6 +56,9 @@ module ht_ratercv
   localparam int CHAN_SUM_W = MAG_W + E_W;
   localparam int MU_SHIFT_W = 4;
   localparam logic [MU_SHIFT_W-1:0] E_LOG_L1 = MU_SHIFT_W'($clog2(CCE_LLRS));
+
+  // repeated upper bits of the llr stages, which synthesis removes
+  localparam int MERGED_LLR_BITS = 96;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -192,9 +195,9 @@ module ht_ratercv
   logic [NMAX-1:0][LLR_W-1:0] write_data;
 
   // banks
-  logic [1:0][NMAX-1:0][LLR_W-1:0] bank_llr;
+  logic [BANKS-1:0][NMAX-1:0][LLR_W-1:0] bank_llr;
   logic rd_clk;
-  logic [1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] rd_data_r;
+  logic [BANK_READ_ROWS-1:0][BANK_ROW_LLRS-1:0][LLR_W-1:0] rd_data_r;
 
   // start and chunk intake
   assign o_start_ready = (state_r == S_IDLE);
@@ -253,7 +256,16 @@ module ht_ratercv
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_fire) begin
+    if (!i_rst_n) begin
+      bank_r  <= 1'b0;
+      mode_r  <= RM_REPEAT;
+      n_log_r <= '0;
+      fill_r  <= '0;
+      left_r  <= '0;
+      chunk_r <= '0;
+      wrap_r  <= 1'b0;
+      pos_r   <= '0;
+    end else if (start_fire) begin
       bank_r  <= i_start_bank;
       mode_r  <= i_start_code.mode;
       n_log_r <= i_start_code.n_log;
@@ -275,8 +287,8 @@ module ht_ratercv
   end
 
   // recovery datapath, clocked only while a candidate runs
-  // synthesis removes 96 of these flops, the repeated upper bits of the LLR stages, and the
-  // repeated sub-block address bits of both address stages
+  // synthesis removes the repeated llr bits and the repeated sub-block address bits of both
+  // address stages
   ht_clkgate #(
       .FLOPS($bits(
           {
@@ -299,7 +311,7 @@ module ht_ratercv
             d_old_r,
             d_block_r
           }
-      ) - 96 - 2 * repeated_block_bits())
+      ) - MERGED_LLR_BITS - 2 * repeated_block_bits())
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
@@ -474,7 +486,7 @@ module ht_ratercv
   end
 
   // llr banks in gated flops, one gate per slice of LANES entries
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar slice = 0; slice < GROUPS; slice++) begin : g_slice
       logic gclk;
       logic slice_en;
@@ -514,7 +526,7 @@ module ht_ratercv
     if (!i_rst_n) begin
       rd_data_r <= '0;
     end else begin
-      for (int r = 0; r < 2; r++) begin
+      for (int r = 0; r < BANK_READ_ROWS; r++) begin
         for (int i = 0; i < BANK_ROW_LLRS; i++) begin
           rd_data_r[r][i] <= bank_llr[i_rd_bank][{i_rd_row[r], ROW_ENTRY_W'(i)}];
         end
