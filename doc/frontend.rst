@@ -120,8 +120,9 @@ the role table with that count, so the table needs no leaf index.
 When the mask is complete, node flags (all frozen, all information, frozen
 except the last, information except the first) are formed bottom-up over the
 heap of size ``N``. Nodes 16 and above are classified in one cycle and nodes
-1 to 15 in the next. The CRC start value ``CRC_INITS[A]`` is stored at the
-start of the build.
+1 to 15 in the next. The classification and the class tables of both banks sit
+in the submodule ``ht_frozen_class``. The CRC start value ``CRC_INITS[A]`` is
+stored at the start of the build.
 
 A build takes 41 cycles from the build handshake to ``o_done_valid``. A bank
 that already carries the requested ``(K, E)`` raises ``o_done_valid`` in the
@@ -162,7 +163,7 @@ Both banks sit in flops, and each bank has three clock gates, which follow
    * - ``u_role_gate``
      - roles (840)
      - the cycles that append roles
-   * - ``u_class_gate``
+   * - ``u_class_gate`` (in ``ht_frozen_class``)
      - node classes (1,277)
      - the two classification cycles
 

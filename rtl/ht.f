@@ -10,6 +10,7 @@ rtl/ht_bus_wrm.sv
 rtl/ht_bus.sv
 rtl/ht_ccecache.sv
 rtl/ht_ratercv.sv
+rtl/ht_frozen_class.sv
 rtl/ht_frozen.sv
 rtl/ht_sclpe.sv
 rtl/ht_sclsum.sv

@@ -55,6 +55,10 @@ module ht_frozen
   // nodes below CLASS_SPLIT are classified one cycle after the others
   localparam int CLASS_SPLIT = 16;
 
+  // flags of nodes CLASS_SPLIT to 2 CLASS_SPLIT - 1, which the classifier holds on the build
+  // datapath clock
+  localparam int SPLIT_FLAG_BITS = CLASS_SPLIT * $bits(node_flags_t);
+
   typedef enum logic [2:0] {
     S_IDLE,
     S_BUILD,
@@ -62,13 +66,6 @@ module ht_frozen
     S_CLASS_HIGH,
     S_DONE
   } state_e;
-
-  typedef struct packed {
-    logic rate0;
-    logic rate1;
-    logic rep;
-    logic spc;
-  } node_flags_t;
 
   typedef logic [LEAF_W-1:0] leaf_table_t[NMAX];
   typedef logic [LANES-1:0][STREAM_CYCLES-1:0][LEAF_W-1:0] lane_table_t;
@@ -140,31 +137,6 @@ module ht_frozen
   endfunction
 
   localparam int STREAM_MERGED_BITS = stream_merged_bits();
-
-  function automatic node_flags_t leaf_flags(input logic frozen);
-    return '{rate0: frozen, rate1: !frozen, rep: !frozen, spc: frozen};
-  endfunction
-
-  // a repetition node needs only the rate-0 flag of its left child and an spc node only the
-  // rate-1 flag of its right child
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic node_flags_t join_flags(input node_flags_t left, input node_flags_t right);
-    node_flags_t joined;
-    joined.rate0 = left.rate0 & right.rate0;
-    joined.rate1 = left.rate1 & right.rate1;
-    joined.rep   = left.rate0 & right.rep;
-    joined.spc   = left.spc & right.rate1;
-    return joined;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  function automatic node_class_e flags_class(input node_flags_t flags);
-    if (flags.rate0) return NODE_RATE0;
-    if (flags.rate1) return NODE_RATE1;
-    if (flags.rep) return NODE_REP;
-    if (flags.spc) return NODE_SPC;
-    return NODE_GENERAL;
-  endfunction
 
   // exclusive prefix count inside each quad of lanes
   function automatic logic [LANES-1:0][QUAD_PREFIX_W-1:0] quad_prefix(input logic [LANES-1:0] bits);
@@ -268,15 +240,12 @@ module ht_frozen
   logic [LANES-1:0] r5_high_mask_r;
 
   // node classes
-  logic [NMAX-1:0] class_mask;
-  node_flags_t node_flags[NMAX];
-  node_flags_t [CLASS_SPLIT-1:0] split_flags_r;
-  node_class_e node_class[NMAX];
+  logic class_low;
+  logic class_high;
 
   // bank storage
   logic [BANKS-1:0][NMAX-1:0] bank_frozen;
   logic [BANKS-1:0][K_MAX-1:0][ROLE_W-1:0] bank_role;
-  node_class_e [BANKS-1:0][NMAX-1:0] bank_class;
   logic [BANKS-1:0][CRC_W-1:0] bank_crc_init;
   logic [BANKS-1:0][N_LOG_W-1:0] bank_n_log;
 
@@ -286,6 +255,7 @@ module ht_frozen
   logic [2*LANES-1:0][ROLE_W-1:0] role_window;
   logic rd_is_leaf;
   logic [LEAF_W-1:0] rd_leaf;
+  node_class_e table_class;
   node_class_e rd_class;
   logic [FRZ_ROW_BITS-1:0] frz_bits_r;
   role_window_t roles_r;
@@ -397,10 +367,9 @@ module ht_frozen
             r5_row_r,
             r5_rot_r,
             r5_low_mask_r,
-            r5_high_mask_r,
-            split_flags_r
+            r5_high_mask_r
           }
-      ) - MERGED_BUILD_BITS - STREAM_MERGED_BITS)
+      ) + SPLIT_FLAG_BITS - MERGED_BUILD_BITS - STREAM_MERGED_BITS)
   ) u_work_gate (
       .i_clk (i_clk),
       .i_en  (state_r != S_IDLE),
@@ -586,61 +555,35 @@ module ht_frozen
     end
   end
 
-  // node classes, bottom-up over the frozen mask of the bank being built
-  assign class_mask = bank_frozen[bank_r];
+  // node classes, over the frozen mask of the bank being built
+  assign class_low  = (state_r == S_CLASS_LOW);
+  assign class_high = (state_r == S_CLASS_HIGH);
 
-  for (genvar v = 1; v < NMAX; v++) begin : g_node
-    localparam int DEPTH = $clog2(v + 1) - 1;
-    localparam int LEFT_LEAF = 2 * (v - 2 ** DEPTH);
-    node_flags_t left;
-    node_flags_t right;
+  ht_frozen_class #(
+      .CLASS_SPLIT(CLASS_SPLIT)
+  ) u_class (
+      .i_clk         (i_clk),
+      .i_work_clk    (work_clk),
+      .i_bank        (bank_r),
+      .i_bank_gate_en(i_bank_gate_en),
+      .i_n_log       (code_r.n_log),
+      .i_frozen      (bank_frozen[bank_r]),
+      .i_class_low   (class_low),
+      .i_class_high  (class_high),
+      .i_rd_bank     (i_rd_bank),
+      .i_rd_node     (LEAF_W'(i_node_idx)),
+      .o_rd_class    (table_class)
+  );
 
-    if (v >= NMAX / 2) begin : g_bottom
-      assign left  = leaf_flags(class_mask[LEFT_LEAF]);
-      assign right = leaf_flags(class_mask[LEFT_LEAF+1]);
-    end else if (v >= CLASS_SPLIT) begin : g_low
-      logic leaf_children;
-      assign leaf_children = (code_r.n_log == N_LOG_W'(DEPTH + 1));
-      assign left = leaf_children ? leaf_flags(class_mask[LEFT_LEAF]) : node_flags[2*v];
-      assign right = leaf_children ? leaf_flags(class_mask[LEFT_LEAF+1]) : node_flags[2*v+1];
-    end else if (v >= CLASS_SPLIT / 2) begin : g_split
-      assign left  = split_flags_r[2*v-CLASS_SPLIT];
-      assign right = split_flags_r[2*v+1-CLASS_SPLIT];
-    end else begin : g_high
-      assign left  = node_flags[2*v];
-      assign right = node_flags[2*v+1];
-    end
-
-    assign node_flags[v] = join_flags(left, right);
-    assign node_class[v] = flags_class(node_flags[v]);
-  end
-
-  assign node_flags[0] = '0;
-  assign node_class[0] = NODE_GENERAL;
-
-  always_ff @(posedge work_clk) begin
-    if (state_r == S_CLASS_LOW) begin
-      for (int v = CLASS_SPLIT; v < 2 * CLASS_SPLIT; v++) begin
-        split_flags_r[v-CLASS_SPLIT] <= node_flags[v];
-      end
-    end
-  end
-
-  // table banks in gated flops, with a gate for each part that a build writes at its own time
+  // frozen and role tables in gated flops, a gate for each part that a build writes at its own time
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic build_here;
     logic frozen_clk;
     logic role_clk;
-    logic class_clk;
     logic [NMAX-1:0] frozen_r;
     logic [K_MAX-1:0][ROLE_W-1:0] role_r;
-    node_class_e [NMAX-1:0] class_r;
     logic [CRC_W-1:0] crc_init_r;
     logic [N_LOG_W-1:0] n_log_r;
-
-    // class entry 0 is never written, and a node above two leaves is never spc, so synthesis
-    // keeps neither that entry nor the spc bit of those nodes
-    localparam int CLASS_CONST_BITS = $bits(node_class_e) + NMAX / 2;
 
     assign build_here = (bank_r == 1'(b));
 
@@ -659,14 +602,6 @@ module ht_frozen
         .i_clk (i_clk),
         .i_en  (i_bank_gate_en[b] & build_here & r5_valid_r),
         .o_gclk(role_clk)
-    );
-
-    ht_clkgate #(
-        .FLOPS($bits(class_r) - CLASS_CONST_BITS)
-    ) u_class_gate (
-        .i_clk (i_clk),
-        .i_en  (i_bank_gate_en[b] & build_here & (state_r inside {S_CLASS_LOW, S_CLASS_HIGH})),
-        .o_gclk(class_clk)
     );
 
     always_ff @(posedge frozen_clk) begin
@@ -692,21 +627,8 @@ module ht_frozen
       end
     end
 
-    // the class table is read only by the node decoders, so these loops are dead in a build
-    // whose decoder walks every leaf
-    // verilator lint_off UNUSEDLOOP
-    always_ff @(posedge class_clk) begin
-      if (state_r == S_CLASS_LOW) begin
-        for (int v = CLASS_SPLIT; v < NMAX; v++) class_r[v] <= node_class[v];
-      end else begin
-        for (int v = 1; v < CLASS_SPLIT; v++) class_r[v] <= node_class[v];
-      end
-    end
-    // verilator lint_on UNUSEDLOOP
-
     assign bank_frozen[b] = frozen_r;
     assign bank_role[b] = role_r;
-    assign bank_class[b] = class_r;
     assign bank_crc_init[b] = crc_init_r;
     assign bank_n_log[b] = n_log_r;
   end
@@ -728,8 +650,7 @@ module ht_frozen
 
   assign rd_is_leaf = (i_node_idx >> rd_n_log) != '0;
   assign rd_leaf = LEAF_W'(i_node_idx) & ((LEAF_W'(1) << rd_n_log) - 1'b1);
-  assign rd_class = rd_is_leaf ? (rd_frozen[rd_leaf] ? NODE_RATE0 : NODE_RATE1) :
-      bank_class[i_rd_bank][LEAF_W'(i_node_idx)];
+  assign rd_class = rd_is_leaf ? (rd_frozen[rd_leaf] ? NODE_RATE0 : NODE_RATE1) : table_class;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

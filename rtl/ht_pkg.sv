@@ -161,6 +161,14 @@ package ht_pkg;
     NODE_SPC = 3'd4
   } node_class_e;
 
+  // flags of a node, from which its class is formed
+  typedef struct packed {
+    logic rate0;
+    logic rate1;
+    logic rep;
+    logic spc;
+  } node_flags_t;
+
   // roles of one table read
   typedef logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_window_t;
 
