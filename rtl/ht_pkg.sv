@@ -52,6 +52,10 @@ package ht_pkg;
   localparam int BANK_ROW_LLRS = PE;
   localparam int BANK_ROWS = NMAX / BANK_ROW_LLRS;
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int BANK_READ_ROWS = 2;
+
+  // channel and table banks, one written while the decoder reads the other
+  localparam int BANKS = 2;
 
   // decoder tables
   localparam int LEAF_W = NMAX_LOG;
@@ -200,6 +204,14 @@ package ht_pkg;
     NODE_REP = 3'd3,
     NODE_SPC = 3'd4
   } node_class_e;
+
+  // flags of a node, from which its class is formed
+  typedef struct packed {
+    logic rate0;
+    logic rate1;
+    logic rep;
+    logic spc;
+  } node_flags_t;
 
   // roles of one table read
   typedef logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_window_t;
