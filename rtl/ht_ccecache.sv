@@ -202,6 +202,28 @@ module ht_ccecache
     end
   end
 
+  // entries of the load and the runs still to fetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f_used_r <= '0;
+      f_miss_r <= '0;
+      f_run_r  <= '0;
+    end else begin
+      if (fetch_state_r == F_PREP) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          logic [ENTRY_W-1:0] offset;
+          offset = ENTRY_W'(e) - f_cce_r[ENTRY_W-1:0];
+          f_used_r[e] <= FETCH_COUNT_W'(offset) < f_count_r;
+        end
+      end
+
+      if (alloc_en) f_miss_r <= miss_order;
+      else if (fetch_state_r == F_ISSUE && !fetch_valid_r) f_miss_r <= f_miss_r & ~f_run_r;
+
+      if (fetch_state_r == F_RUN) f_run_r <= lowest_run;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load_fire) begin
       f_base_r  <= i_load_base;
@@ -213,15 +235,9 @@ module ht_ccecache
       for (int e = 0; e < ENTRIES; e++) begin
         logic [ENTRY_W-1:0] offset;
         offset = ENTRY_W'(e) - f_cce_r[ENTRY_W-1:0];
-        f_used_r[e] <= FETCH_COUNT_W'(offset) < f_count_r;
         f_want_r[e] <= f_cce_r + CCE_W'(offset);
       end
     end
-
-    if (alloc_en) f_miss_r <= miss_order;
-    else if (fetch_state_r == F_ISSUE && !fetch_valid_r) f_miss_r <= f_miss_r & ~f_run_r;
-
-    if (fetch_state_r == F_RUN) f_run_r <= lowest_run;
 
     if (fetch_state_r == F_ISSUE && !fetch_valid_r) begin
       fetch_cce_r   <= f_cce_r + CCE_W'(lowest_index(f_run_r));

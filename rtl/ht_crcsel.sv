@@ -286,17 +286,25 @@ module ht_crcsel
     end
   end
 
+  // the rnti masks decide the match, so lanes without a path start empty
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      syndrome_r[0] <= i_crc_init;
+    if (!i_rst_n) begin
+      mask_r <= '0;
+    end else if (i_start) begin
+      mask_r <= '0;
       mask_r[0] <= RNTI_MAX'((1 << i_rnti_count) - 1);
     end else if (sel_fork) begin
-      syndrome_r <= syndrome_nxt;
       mask_r <= mask_nxt;
     end else if (batch_done) begin
-      syndrome_r <= batch_syndrome;
       mask_r <= batch_mask;
     end
+  end
+
+  // a syndrome is path data, read only from live lanes, so only lane 0 is set at the start
+  always_ff @(posedge i_clk) begin
+    if (i_start) syndrome_r[0] <= i_crc_init;
+    else if (sel_fork) syndrome_r <= syndrome_nxt;
+    else if (batch_done) syndrome_r <= batch_syndrome;
   end
 
   // answer to the core, a batch keeps every path on its lane

@@ -118,6 +118,19 @@ package ht_pkg;
   localparam int JW_RESERVED = 15;
   localparam int JW_CAND = 16;
 
+  // word fields, search sizes and the mother code compares
+  localparam int CAND_A_LSB = 16;
+  localparam int CAND_RESERVED_LO_W = CAND_A_LSB - LEVEL_W - CCE_W;
+  localparam int CAND_RESERVED_HI_W = AXIL_DATA_W - CAND_A_LSB - A_W;
+  localparam int LINE_OFFSET_W = 16;
+  localparam int LINE_SLOPE_W = 8;
+  localparam int JOB_TABLES = 2;
+  localparam int BANKS = 2;
+  localparam int LIST_FIRST = 2;
+  localparam int PASSES_MAX = 2;
+  localparam int PASSES_W = $clog2(PASSES_MAX + 1);
+  localparam int SIZE_CMP_W = 16;
+
   // irq status bits
   localparam int IRQ_DONE = 0;
   localparam int IRQ_ERROR = 1;
@@ -162,9 +175,9 @@ package ht_pkg;
 
   // candidate word of a job
   typedef struct packed {
-    logic [8:0] reserved_hi;
+    logic [CAND_RESERVED_HI_W-1:0] reserved_hi;
     logic [A_W-1:0] a;
-    logic [2:0] reserved_lo;
+    logic [CAND_RESERVED_LO_W-1:0] reserved_lo;
     logic [LEVEL_W-1:0] level;
     logic [CCE_W-1:0] first_cce;
   } cand_word_t;
@@ -173,9 +186,9 @@ package ht_pkg;
   localparam int RERUN_W = 8;
 
   typedef struct packed {
-    logic [15:0] offset;
+    logic [LINE_OFFSET_W-1:0] offset;
     logic [RERUN_W-1:0] rerun;
-    logic [7:0] slope;
+    logic [LINE_SLOPE_W-1:0] slope;
   } line_t;
 
   // by list size (0 for 2, 1 for 8) and level, the words of unwritten line words, listed from
@@ -186,7 +199,7 @@ package ht_pkg;
   };
 
   // an offset that never ends a pass and always passes the rerun test
-  localparam logic [15:0] LINE_OPEN = 16'hFFFF;
+  localparam logic [LINE_OFFSET_W-1:0] LINE_OPEN = 16'hFFFF;
 
   // rerun offset per unit of the rerun field of a list-2 line word
   localparam int RERUN_UNIT = 64;
@@ -206,10 +219,10 @@ package ht_pkg;
 
   // statistics of one job
   typedef struct packed {
-    logic [31:0] passes;
-    logic [31:0] reruns;
-    logic [31:0] aborts;
-    logic [31:0] depth;
+    logic [AXIL_DATA_W-1:0] passes;
+    logic [AXIL_DATA_W-1:0] reruns;
+    logic [AXIL_DATA_W-1:0] aborts;
+    logic [AXIL_DATA_W-1:0] depth;
   } job_stats_t;
 
   // code parameters of one candidate
@@ -294,11 +307,11 @@ package ht_pkg;
   localparam crc_inits_t CRC_INITS = crc_inits();
 
   // smallest c with 2^c >= x, for x >= 1
-  function automatic logic [3:0] ceil_log2(input logic [E_W-1:0] x);
-    logic [3:0] c;
+  function automatic logic [N_LOG_W-1:0] ceil_log2(input logic [E_W-1:0] x);
+    logic [N_LOG_W-1:0] c;
     c = '0;
     for (int b = 1; b <= E_W; b++) begin
-      if (x > E_W'(1 << (b - 1))) c = 4'(b);
+      if (x > E_W'(1 << (b - 1))) c = N_LOG_W'(b);
     end
     return c;
   endfunction
@@ -306,34 +319,34 @@ package ht_pkg;
   // mother code size, TS 38.212 clause 5.3.1 with nmax 9
   function automatic logic [N_LOG_W-1:0] mother_n_log(input logic [K_W-1:0] k,
                                                       input logic [E_W-1:0] e);
-    logic [ 3:0] c;
-    logic [ 3:0] n1;
-    logic [ 3:0] n2;
-    logic [ 3:0] n;
-    logic [15:0] e8;
-    logic [15:0] e9;
-    logic [15:0] k16;
-    logic [15:0] half;
+    logic [N_LOG_W-1:0] c;
+    logic [N_LOG_W-1:0] n1;
+    logic [N_LOG_W-1:0] n2;
+    logic [N_LOG_W-1:0] n;
+    logic [SIZE_CMP_W-1:0] e8;
+    logic [SIZE_CMP_W-1:0] e9;
+    logic [SIZE_CMP_W-1:0] k16;
+    logic [SIZE_CMP_W-1:0] half;
     c = ceil_log2(e);
-    e8 = 16'(e) << 3;
-    e9 = e8 + 16'(e);
-    k16 = 16'(k) << 4;
-    half = (c == 0) ? 16'd0 : (16'd9 << (c - 1));
-    n1 = (e8 <= half && k16 < e9) ? c - 4'd1 : c;
-    n2 = ceil_log2(E_W'(k)) + 4'd3;
+    e8 = SIZE_CMP_W'(e) << 3;
+    e9 = e8 + SIZE_CMP_W'(e);
+    k16 = SIZE_CMP_W'(k) << 4;
+    half = (c == 0) ? '0 : (SIZE_CMP_W'(9) << (c - 1));
+    n1 = (e8 <= half && k16 < e9) ? c - N_LOG_W'(1) : c;
+    n2 = ceil_log2(E_W'(k)) + N_LOG_W'(3);
     n = (n1 < n2) ? n1 : n2;
-    if (n > 4'(NMAX_LOG)) n = 4'(NMAX_LOG);
-    if (n < 4'(N_LOG_MIN)) n = 4'(N_LOG_MIN);
+    if (n > N_LOG_W'(NMAX_LOG)) n = N_LOG_W'(NMAX_LOG);
+    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
     return n;
   endfunction
 
   // rate-matching mode, TS 38.212 clause 5.4.1.2
   function automatic rm_mode_e rm_mode(input logic [K_W-1:0] k, input logic [E_W-1:0] e,
                                        input logic [N_LOG_W-1:0] n_log);
-    logic [15:0] n;
-    n = 16'd1 << n_log;
-    if (16'(e) >= n) return RM_REPEAT;
-    if ((16'(k) << 4) <= 16'(e) * 16'd7) return RM_PUNCTURE;
+    logic [SIZE_CMP_W-1:0] n;
+    n = SIZE_CMP_W'(1) << n_log;
+    if (SIZE_CMP_W'(e) >= n) return RM_REPEAT;
+    if ((SIZE_CMP_W'(k) << 4) <= SIZE_CMP_W'(e) * SIZE_CMP_W'(7)) return RM_PUNCTURE;
     return RM_SHORTEN;
   endfunction
 

@@ -37,6 +37,9 @@ module ht_sclseq
   localparam int WINDOW_W = $clog2(ROLE_WINDOW);
   localparam int FRZ_ROW_LOG = $clog2(FRZ_ROW_BITS);
   localparam int LOAD_CYCLES = 3;
+  localparam int LOAD_CNT_W = $clog2(LOAD_CYCLES);
+  localparam int FILL_DELAY = 2;
+  localparam int RELOAD_DELAY = 3;
 
   typedef logic [STEP_CHUNK_W-1:0] chunk_table_t[2**STAGE_W];
 
@@ -61,17 +64,17 @@ module ht_sclseq
   endfunction
 
   // table windows
-  logic [1:0] load_cnt_r;
+  logic [LOAD_CNT_W-1:0] load_cnt_r;
   logic load_busy_r;
   logic [FRZ_ROW_W-1:0] frz_row_r;
   logic [FRZ_ROW_BITS-1:0] frz_cur_r;
   logic [FRZ_ROW_BITS-1:0] frz_nxt_r;
-  logic [1:0] frz_fill_r;
-  logic [2:0] frz_reload_r;
+  logic [FILL_DELAY-1:0] frz_fill_r;
+  logic [RELOAD_DELAY-1:0] frz_reload_r;
   logic [ROLE_W-1:0] role_idx_r;
   logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_cur_r;
   logic [ROLE_WINDOW-1:0][ROLE_W-1:0] role_nxt_r;
-  logic [1:0] role_fill_r;
+  logic [FILL_DELAY-1:0] role_fill_r;
   logic [K_W-1:0] info_r;
 
   // step registers
@@ -130,8 +133,8 @@ module ht_sclseq
       load_busy_r <= 1'b1;
       load_cnt_r  <= '0;
     end else if (load_busy_r) begin
-      load_cnt_r <= load_cnt_r + 2'd1;
-      if (load_cnt_r == 2'(LOAD_CYCLES - 1)) load_busy_r <= 1'b0;
+      load_cnt_r <= load_cnt_r + LOAD_CNT_W'(1);
+      if (load_cnt_r == LOAD_CNT_W'(LOAD_CYCLES - 1)) load_busy_r <= 1'b0;
     end
   end
 
@@ -147,8 +150,8 @@ module ht_sclseq
       frz_fill_r <= '0;
       frz_reload_r <= '0;
     end else begin
-      frz_fill_r   <= {frz_fill_r[0], frz_shift};
-      frz_reload_r <= {frz_reload_r[1:0], i_load || (take && take_reload)};
+      frz_fill_r   <= {frz_fill_r[FILL_DELAY-2:0], frz_shift};
+      frz_reload_r <= {frz_reload_r[RELOAD_DELAY-2:0], i_load || (take && take_reload)};
       if (i_load) begin
         frz_row_r <= '0;
       end else if (take && take_reload) begin
@@ -157,10 +160,10 @@ module ht_sclseq
         frz_row_r <= frz_row_r + FRZ_ROW_W'(1);
       end
 
-      if (frz_reload_r[1]) frz_cur_r <= i_frz_bits;
+      if (frz_reload_r[RELOAD_DELAY-2]) frz_cur_r <= i_frz_bits;
       else if (frz_shift) frz_cur_r <= frz_nxt_r;
 
-      if (frz_reload_r[2] || frz_fill_r[1]) frz_nxt_r <= i_frz_bits;
+      if (frz_reload_r[RELOAD_DELAY-1] || frz_fill_r[FILL_DELAY-1]) frz_nxt_r <= i_frz_bits;
     end
   end
 
@@ -173,17 +176,18 @@ module ht_sclseq
       role_fill_r <= '0;
       info_r <= '0;
     end else begin
-      role_fill_r <= {role_fill_r[0], role_shift};
+      role_fill_r <= {role_fill_r[FILL_DELAY-2:0], role_shift};
       if (i_load) begin
         role_idx_r <= '0;
-      end else if ((load_busy_r && load_cnt_r == 2'd0) || role_shift) begin
+      end else if ((load_busy_r && load_cnt_r == LOAD_CNT_W'(0)) || role_shift) begin
         role_idx_r <= role_idx_r + ROLE_W'(ROLE_WINDOW);
       end
 
-      if (load_busy_r && load_cnt_r == 2'd1) role_cur_r <= i_roles;
+      if (load_busy_r && load_cnt_r == LOAD_CNT_W'(1)) role_cur_r <= i_roles;
       else if (role_shift) role_cur_r <= role_nxt_r;
 
-      if ((load_busy_r && load_cnt_r == 2'd2) || role_fill_r[1]) role_nxt_r <= i_roles;
+      if ((load_busy_r && load_cnt_r == LOAD_CNT_W'(2)) || role_fill_r[FILL_DELAY-1])
+        role_nxt_r <= i_roles;
 
       if (i_load) info_r <= '0;
       else if (take) info_r <= info_r + K_W'(take_count);

@@ -58,14 +58,14 @@ module ht_search
     // clock enables, one cycle ahead of use
     output logic [     LIST-1:0] o_lane_gate_en,
     output logic [PE_GROUPS-1:0] o_pe_gate_en,
-    output logic [          1:0] o_llr_bank_gate_en,
-    output logic [          1:0] o_tab_bank_gate_en
+    output logic [    BANKS-1:0] o_llr_bank_gate_en,
+    output logic [    BANKS-1:0] o_tab_bank_gate_en
 );
 
   // job tables
-  job_hdr_t [1:0] hdr;
-  logic [1:0] tab_busy;
-  logic [1:0][COUNT_W-1:0] tab_count;
+  job_hdr_t [JOB_TABLES-1:0] hdr;
+  logic [JOB_TABLES-1:0] tab_busy;
+  logic [JOB_TABLES-1:0][COUNT_W-1:0] tab_count;
 
   // candidates in window order
   logic cand_valid;
@@ -87,9 +87,9 @@ module ht_search
   logic [A_W-1:0] res_a;
   logic [CCE_W-1:0] res_cce;
   logic [CCE_W-1:0] res_last_cce;
-  logic [1:0] res_passes;
+  logic [PASSES_W-1:0] res_passes;
   logic res_rerun;
-  logic [1:0] res_aborts;
+  logic [PASSES_W-1:0] res_aborts;
   logic [K_W:0] res_depth;
   logic ret_open;
   logic ret_tag;

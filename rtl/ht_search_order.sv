@@ -16,9 +16,9 @@ module ht_search_order
     input  job_hdr_t                i_job_hdr,
 
     // job tables
-    output job_hdr_t [1:0]              o_hdr,
-    output logic     [1:0]              o_tab_busy,
-    output logic     [1:0][COUNT_W-1:0] o_tab_count,
+    output job_hdr_t [JOB_TABLES-1:0]              o_hdr,
+    output logic     [JOB_TABLES-1:0]              o_tab_busy,
+    output logic     [JOB_TABLES-1:0][COUNT_W-1:0] o_tab_count,
 
     // a result of a table's job has been stored
     input logic i_res_done,
@@ -57,16 +57,16 @@ module ht_search_order
   endfunction
 
   // job tables
-  entry_t entry[2][CAND_MAX];
-  job_hdr_t [1:0] hdr;
-  logic [1:0][CAND_MAX-1:0] pend_r;
-  logic [1:0][CAND_MAX-1:0] pend_nxt;
-  logic [1:0] busy_r;
-  logic [1:0] busy_nxt;
-  logic [1:0] picking_r;
-  logic [1:0] picking_nxt;
-  logic [1:0] fresh_r;
-  logic [1:0] fresh_nxt;
+  entry_t entry[JOB_TABLES][CAND_MAX];
+  job_hdr_t [JOB_TABLES-1:0] hdr;
+  logic [JOB_TABLES-1:0][CAND_MAX-1:0] pend_r;
+  logic [JOB_TABLES-1:0][CAND_MAX-1:0] pend_nxt;
+  logic [JOB_TABLES-1:0] busy_r;
+  logic [JOB_TABLES-1:0] busy_nxt;
+  logic [JOB_TABLES-1:0] picking_r;
+  logic [JOB_TABLES-1:0] picking_nxt;
+  logic [JOB_TABLES-1:0] fresh_r;
+  logic [JOB_TABLES-1:0] fresh_nxt;
   logic fill_r;
   logic pick_r;
   logic pick_nxt;
@@ -146,7 +146,7 @@ module ht_search_order
   logic [CCE_W-1:0] out_last_cce_r;
 
   // candidate words and header, clocked only while their table is filled
-  for (genvar t = 0; t < 2; t++) begin : g_table
+  for (genvar t = 0; t < JOB_TABLES; t++) begin : g_table
     logic word_en;
     logic header_en;
     logic word_clk;
@@ -252,7 +252,7 @@ module ht_search_order
   assign o_tab_busy = busy_r;
 
   always_comb begin
-    for (int t = 0; t < 2; t++) o_tab_count[t] = hdr[t].cand_count;
+    for (int t = 0; t < JOB_TABLES; t++) o_tab_count[t] = hdr[t].cand_count;
   end
 
   // lowest occupied window, one cycle behind the pending set

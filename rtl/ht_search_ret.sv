@@ -5,23 +5,23 @@ module ht_search_ret
     input logic i_rst_n,
 
     // job tables
-    input logic [1:0]              i_tab_busy,
-    input logic [1:0][COUNT_W-1:0] i_tab_count,
+    input logic [JOB_TABLES-1:0]              i_tab_busy,
+    input logic [JOB_TABLES-1:0][COUNT_W-1:0] i_tab_count,
 
     // results, one per candidate, always taken
-    input  logic                i_res_valid,
-    input  logic                i_res_tag,
-    input  record_t             i_res_rec,
-    input  logic    [  A_W-1:0] i_res_a,
-    input  logic    [CCE_W-1:0] i_res_cce,
-    input  logic    [CCE_W-1:0] i_res_last_cce,
-    input  logic    [      1:0] i_res_passes,
-    input  logic                i_res_rerun,
-    input  logic    [      1:0] i_res_aborts,
-    input  logic    [    K_W:0] i_res_depth,
-    output logic                o_open,
-    output logic                o_tag,
-    output logic                o_retired,
+    input  logic                   i_res_valid,
+    input  logic                   i_res_tag,
+    input  record_t                i_res_rec,
+    input  logic    [     A_W-1:0] i_res_a,
+    input  logic    [   CCE_W-1:0] i_res_cce,
+    input  logic    [   CCE_W-1:0] i_res_last_cce,
+    input  logic    [PASSES_W-1:0] i_res_passes,
+    input  logic                   i_res_rerun,
+    input  logic    [PASSES_W-1:0] i_res_aborts,
+    input  logic    [       K_W:0] i_res_depth,
+    output logic                   o_open,
+    output logic                   o_tag,
+    output logic                   o_retired,
 
     // records in job order
     output logic       o_rec_valid,
@@ -101,9 +101,9 @@ module ht_search_ret
 
   // statistics of the job
   logic res_counted_r;
-  logic [1:0] res_passes_r;
+  logic [PASSES_W-1:0] res_passes_r;
   logic res_rerun_r;
-  logic [1:0] res_aborts_r;
+  logic [PASSES_W-1:0] res_aborts_r;
   logic [K_W:0] res_depth_r;
   logic [STAT_W-1:0] passes_r;
   logic [STAT_W-1:0] reruns_r;
@@ -273,6 +273,12 @@ module ht_search_ret
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) match_r <= '0;
+    else if (state_r == RT_READ) match_r <= match;
+    else if (state_r == RT_CHECK) match_r <= match_r & ~match_onehot;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == RT_WAIT) begin
       key_rnti_r <= key_rnti;
       key_a_r <= key_a;
@@ -280,9 +286,6 @@ module ht_search_ret
       key_last_cce_r <= key_last_cce;
       key_sig_r <= key_sig;
     end
-
-    if (state_r == RT_READ) match_r <= match;
-    else if (state_r == RT_CHECK) match_r <= match_r & ~match_onehot;
 
     if (state_r == RT_DATA) rec_r <= ram_rdata;
     else if (state_r == RT_CCMP && cmp_payload_r == rec_r.payload) begin
@@ -332,10 +335,10 @@ module ht_search_ret
   end
 
   assign job_stats = '{
-          passes: 32'(passes_r),
-          reruns: 32'(reruns_r),
-          aborts: 32'(aborts_r),
-          depth: 32'(depth_r)
+          passes: AXIL_DATA_W'(passes_r),
+          reruns: AXIL_DATA_W'(reruns_r),
+          aborts: AXIL_DATA_W'(aborts_r),
+          depth: AXIL_DATA_W'(depth_r)
       };
 
   // record output

@@ -20,7 +20,7 @@ module ht_search_seq
     input  logic  [      CCE_W-1:0] i_cand_last_cce,
 
     // job tables
-    input job_hdr_t [1:0] i_hdr,
+    input job_hdr_t [JOB_TABLES-1:0] i_hdr,
 
     // loads, to the cache or straight to the fetch port
     output logic                     o_cache_job_start,
@@ -57,28 +57,29 @@ module ht_search_seq
     input  pass_result_t i_result,
 
     // results to the reorder store, taken in the cycle they are offered
-    output logic                o_res_valid,
-    output logic                o_res_tag,
-    output record_t             o_res_rec,
-    output logic    [  A_W-1:0] o_res_a,
-    output logic    [CCE_W-1:0] o_res_cce,
-    output logic    [CCE_W-1:0] o_res_last_cce,
-    output logic    [      1:0] o_res_passes,
-    output logic                o_res_rerun,
-    output logic    [      1:0] o_res_aborts,
-    output logic    [    K_W:0] o_res_depth,
-    input  logic                i_ret_open,
-    input  logic                i_ret_tag,
+    output logic                   o_res_valid,
+    output logic                   o_res_tag,
+    output record_t                o_res_rec,
+    output logic    [     A_W-1:0] o_res_a,
+    output logic    [   CCE_W-1:0] o_res_cce,
+    output logic    [   CCE_W-1:0] o_res_last_cce,
+    output logic    [PASSES_W-1:0] o_res_passes,
+    output logic                   o_res_rerun,
+    output logic    [PASSES_W-1:0] o_res_aborts,
+    output logic    [       K_W:0] o_res_depth,
+    input  logic                   i_ret_open,
+    input  logic                   i_ret_tag,
 
     // clock enables
     output logic [     LIST-1:0] o_lane_gate_en,
     output logic [PE_GROUPS-1:0] o_pe_gate_en,
-    output logic [          1:0] o_llr_bank_gate_en,
-    output logic [          1:0] o_tab_bank_gate_en
+    output logic [    BANKS-1:0] o_llr_bank_gate_en,
+    output logic [    BANKS-1:0] o_tab_bank_gate_en
 );
 
   localparam int LOADS_AHEAD = 2;
-  localparam logic [LIST-1:0] LANES_L2 = LIST'(2'b11);
+  localparam int LOADS_W = $clog2(LOADS_AHEAD + 1);
+  localparam logic [LIST-1:0] LANES_L2 = LIST'((1 << LIST_FIRST) - 1);
   localparam logic [LIST-1:0] LANES_L8 = '1;
 
   // candidate waiting for its load and a bank
@@ -97,22 +98,22 @@ module ht_search_seq
   logic inval_due_r;
   logic cache_start_r;
   logic load_hs;
-  logic [1:0] loads_out_r;
+  logic [LOADS_W-1:0] loads_out_r;
 
   // bank slots, one candidate each
-  logic [1:0] s_valid_r;
-  logic [1:0] s_tag_r;
-  logic [1:0] s_rc_sent_r;
-  logic [1:0] s_rc_done_r;
-  logic [1:0] s_rc_error_r;
-  logic [1:0][MU_W-1:0] s_mu_r;
-  logic [1:0] s_build_sent_r;
-  logic [1:0] s_build_done_r;
-  logic [CAND_W-1:0] s_idx_r[2];
-  code_t s_code_r[2];
-  logic [LEVEL_IDX_W-1:0] s_level_idx_r[2];
-  logic [CCE_W-1:0] s_cce_r[2];
-  logic [CCE_W-1:0] s_last_cce_r[2];
+  logic [BANKS-1:0] s_valid_r;
+  logic [BANKS-1:0] s_tag_r;
+  logic [BANKS-1:0] s_rc_sent_r;
+  logic [BANKS-1:0] s_rc_done_r;
+  logic [BANKS-1:0] s_rc_error_r;
+  logic [BANKS-1:0][MU_W-1:0] s_mu_r;
+  logic [BANKS-1:0] s_build_sent_r;
+  logic [BANKS-1:0] s_build_done_r;
+  logic [CAND_W-1:0] s_idx_r[BANKS];
+  code_t s_code_r[BANKS];
+  logic [LEVEL_IDX_W-1:0] s_level_idx_r[BANKS];
+  logic [CCE_W-1:0] s_cce_r[BANKS];
+  logic [CCE_W-1:0] s_last_cce_r[BANKS];
   logic fill_r;
   logic rc_ptr_r;
   logic rc_done_ptr_r;
@@ -155,8 +156,8 @@ module ht_search_seq
   // clock enables
   logic [LIST-1:0] lane_en_r;
   logic [PE_GROUPS-1:0] pe_en_r;
-  logic [1:0] llr_en_r;
-  logic [1:0] tab_en_r;
+  logic [BANKS-1:0] llr_en_r;
+  logic [BANKS-1:0] tab_en_r;
 
   // handshakes
   assign load_hs = o_load_valid && i_load_ready;
@@ -190,12 +191,16 @@ module ht_search_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
+      d_tag_r <= 1'b0;
+      d_error_r <= 1'b0;
       d_loaded_r <= 1'b0;
       inval_due_r <= 1'b0;
       cache_start_r <= 1'b0;
     end else begin
       if (d_take) begin
         d_valid_r  <= 1'b1;
+        d_tag_r    <= i_cand_tag;
+        d_error_r  <= i_cand_error;
         d_loaded_r <= 1'b0;
       end else if (d_leave) begin
         d_valid_r <= 1'b0;
@@ -212,8 +217,6 @@ module ht_search_seq
 
   always_ff @(posedge i_clk) begin
     if (d_take) begin
-      d_tag_r <= i_cand_tag;
-      d_error_r <= i_cand_error;
       d_idx_r <= i_cand_idx;
       d_code_r <= i_cand_code;
       d_level_idx_r <= i_cand_level_idx;
@@ -226,12 +229,12 @@ module ht_search_seq
   // loads taken and not yet recovered, one in recovery and one waiting for a bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) loads_out_r <= '0;
-    else loads_out_r <= loads_out_r + 2'(load_hs) - 2'(rc_done_hs);
+    else loads_out_r <= loads_out_r + LOADS_W'(load_hs) - LOADS_W'(rc_done_hs);
   end
 
   assign o_cache_job_start = cache_start_r;
   assign o_load_valid = d_valid_r && !d_error_r && !d_loaded_r && !inval_due_r && !cache_start_r
-      && loads_out_r != 2'(LOADS_AHEAD);
+      && loads_out_r != LOADS_W'(LOADS_AHEAD);
   assign o_load_base = i_hdr[d_tag_r].llr_base;
   assign o_load_cce = d_cce_r;
   assign o_load_count = FETCH_COUNT_W'(d_level_r);
@@ -245,6 +248,7 @@ module ht_search_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s_valid_r <= '0;
+      s_tag_r <= '0;
       s_rc_sent_r <= '0;
       s_rc_done_r <= '0;
       s_rc_error_r <= '0;
@@ -267,6 +271,7 @@ module ht_search_seq
 
       if (d_leave && !d_error_r) begin
         s_valid_r[fill_r] <= 1'b1;
+        s_tag_r[fill_r] <= d_tag_r;
         s_rc_sent_r[fill_r] <= 1'b0;
         s_rc_done_r[fill_r] <= 1'b0;
         s_rc_error_r[fill_r] <= 1'b0;
@@ -322,7 +327,6 @@ module ht_search_seq
 
   always_ff @(posedge i_clk) begin
     if (d_leave && !d_error_r) begin
-      s_tag_r[fill_r] <= d_tag_r;
       s_idx_r[fill_r] <= d_idx_r;
       s_code_r[fill_r] <= d_code_r;
       s_level_idx_r[fill_r] <= d_level_idx_r;
@@ -412,9 +416,9 @@ module ht_search_seq
       o_res_a = s_code_r[dec_bank_r].a;
       o_res_cce = s_cce_r[dec_bank_r];
       o_res_last_cce = s_last_cce_r[dec_bank_r];
-      o_res_passes = rerun_r ? 2'd2 : 2'd1;
+      o_res_passes = rerun_r ? PASSES_W'(PASSES_MAX) : PASSES_W'(1);
       o_res_rerun = rerun_r;
-      o_res_aborts = 2'(first_aborted_r) + 2'(result_aborted);
+      o_res_aborts = PASSES_W'(first_aborted_r) + PASSES_W'(result_aborted);
       o_res_depth = (K_W + 1)'(first_depth_r) + (result_aborted ? (K_W + 1)'(i_result.depth) : '0);
     end
   end
@@ -438,7 +442,7 @@ module ht_search_seq
         pe_en_r   <= '0;
       end
 
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (rc_hs && rc_ptr_r == 1'(b)) llr_en_r[b] <= 1'b1;
         else if (rc_done_hs && rc_done_ptr_r == 1'(b)) llr_en_r[b] <= 1'b0;
         if (build_hs && build_ptr_r == 1'(b)) tab_en_r[b] <= 1'b1;
