@@ -346,6 +346,14 @@ module ht_search_seq
   assign o_build_bank = build_ptr_r;
   assign o_build_done_ready = done_ready_r;
 
+  // the core takes the rerun field only as rerun_offset, so it is cleared in the line of a pass to
+  // let synthesis drop the unread list-8 fields of the job headers
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic line_t pass_line(input line_t line);
+    return '{offset: line.offset, rerun: '0, slope: line.slope};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // pass set-up, keeping the list-8 line for a rerun
   assign pass_tag = s_tag_r[pass_ptr_r];
   assign pass_level_idx = s_level_idx_r[pass_ptr_r];
@@ -364,11 +372,11 @@ module ht_search_seq
           bank: pass_ptr_r,
           rnti_count: i_hdr[pass_tag].rnti_count,
           rnti: i_hdr[pass_tag].rnti,
-          line: i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx],
+          line: pass_line(i_hdr[pass_tag].line[!ADAPTIVE_EN][pass_level_idx]),
           rerun_offset: PM_W'(i_hdr[pass_tag].line[0][pass_level_idx].rerun) * PM_W'(RERUN_UNIT),
           mu: s_mu_r[pass_ptr_r]
       };
-      rerun_line_r <= i_hdr[pass_tag].line[1][pass_level_idx];
+      rerun_line_r <= pass_line(i_hdr[pass_tag].line[1][pass_level_idx]);
     end
   end
 
