@@ -429,7 +429,11 @@ module ht_ccecache
   end
 
   always_ff @(posedge i_clk) begin
-    rd_last_r <= r_last_read;
+    if (!i_rst_n) rd_last_r <= 1'b0;
+    else rd_last_r <= r_last_read;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (rd_pending_r) begin
       out_q_r[out_tail_r] <= '{data: ram_rdata, error: r_error_r, last: rd_last_r};
     end

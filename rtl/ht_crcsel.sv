@@ -394,13 +394,17 @@ module ht_crcsel
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) cand_valid_r <= 1'b0;
-    else cand_valid_r <= end_r && !i_start;
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+      cand_any_r   <= 1'b0;
+    end else begin
+      cand_valid_r <= end_r && !i_start;
+      if (end_r) cand_any_r <= match_r != '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (end_r) begin
-      cand_any_r <= match_r != '0;
       cand_lane_r <= best_idx;
       cand_rnti_r <= match_r != '0 ? best_rnti : '0;
       cand_pm_r <= best_pm;

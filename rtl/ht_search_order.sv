@@ -308,32 +308,34 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
+      s1_tag_r   <= 1'b0;
+      s1_first_r <= 1'b0;
     end else if (adv) begin
       s1_valid_r <= pick;
+      s1_tag_r   <= pick_r;
+      s1_first_r <= fresh_r[pick_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv) begin
-      s1_tag_r   <= pick_r;
-      s1_first_r <= fresh_r[pick_r];
-      s1_idx_r   <= match_idx;
-    end
+    if (adv) s1_idx_r <= match_idx;
   end
 
   // word read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
+      s2_tag_r   <= 1'b0;
+      s2_first_r <= 1'b0;
     end else if (adv) begin
       s2_valid_r <= s1_valid_r;
+      s2_tag_r   <= s1_tag_r;
+      s2_first_r <= s1_first_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      s2_tag_r   <= s1_tag_r;
-      s2_first_r <= s1_first_r;
       s2_idx_r   <= s1_idx_r;
       s2_entry_r <= entry[s1_tag_r][s1_idx_r];
     end
@@ -355,18 +357,21 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
+      s3_tag_r   <= 1'b0;
+      s3_first_r <= 1'b0;
+      s3_error_r <= 1'b0;
     end else if (adv) begin
       s3_valid_r <= s2_valid_r;
+      s3_tag_r   <= s2_tag_r;
+      s3_first_r <= s2_first_r;
+      s3_error_r <= s2_a_bad || s2_k_bad || s2_level_bad || s2_range_bad;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      s3_tag_r <= s2_tag_r;
-      s3_first_r <= s2_first_r;
       s3_idx_r <= s2_idx_r;
       s3_entry_r <= s2_entry_r;
-      s3_error_r <= s2_a_bad || s2_k_bad || s2_level_bad || s2_range_bad;
       s3_k_r <= K_W'(s2_entry_r.a) + K_W'(CRC_W);
       s3_level_idx_r <= level_index(s2_entry_r.level);
       s3_cce_sum_r <= s2_cce_sum;
@@ -384,18 +389,21 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
+      s4_tag_r   <= 1'b0;
+      s4_first_r <= 1'b0;
+      s4_error_r <= 1'b0;
     end else if (adv) begin
       s4_valid_r <= s3_valid_r;
+      s4_tag_r   <= s3_tag_r;
+      s4_first_r <= s3_first_r;
+      s4_error_r <= s3_error_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      s4_tag_r <= s3_tag_r;
-      s4_first_r <= s3_first_r;
       s4_idx_r <= s3_idx_r;
       s4_entry_r <= s3_entry_r;
-      s4_error_r <= s3_error_r;
       s4_k_r <= s3_k_r;
       s4_level_idx_r <= s3_level_idx_r;
       s4_last_cce_r <= CCE_W'(s3_cce_sum_r - CCE_SUM_W'(1));
@@ -418,19 +426,22 @@ module ht_search_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
+      out_tag_r   <= 1'b0;
+      out_first_r <= 1'b0;
+      out_error_r <= 1'b0;
     end else if (adv) begin
       out_valid_r <= s4_valid_r;
+      out_tag_r   <= s4_tag_r;
+      out_first_r <= s4_first_r;
+      out_error_r <= s4_error_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      out_tag_r <= s4_tag_r;
-      out_first_r <= s4_first_r;
       out_idx_r <= s4_idx_r;
       out_level_r <= s4_entry_r.level;
       out_cce_r <= s4_entry_r.first_cce;
-      out_error_r <= s4_error_r;
       out_code_r <= '{a: s4_entry_r.a, k: s4_k_r, e: s4_e, n_log: s4_n_log_r, mode: s4_mode};
       out_level_idx_r <= s4_level_idx_r;
       out_last_cce_r <= s4_last_cce_r;
