@@ -212,7 +212,7 @@ ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `ht_bus` | full | 28,886 | 4,211 / 351 µm² | 32% | +357.7 / +509.6 ps | +78.1 / +22.5 ps | 5,479, 478, 155, 11, 0 | passed | `make pnr` |
-| `ht_pmsort` | full | 12,763 | 1,628 µm² / none | 30% | +418.3 / +866.7 ps | +104.2 / +51.7 ps | 5,108, 1,292, 1,002, 43, 0 | passed, with the hold margin, on the RTL with all 120 compares (12,872 cells at synthesis with the sibling order) | `make pnr PNR_TOP=ht_pmsort` |
+| `ht_pmsort` | full | 12,505 | 1,608 µm² / none | 31% | +439.1 / +906.4 ps | +104.3 / +51.7 ps | 4,791, 1,054, 848, 22, 2, 2, 0 | passed, with the sibling order (112 compares) | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 9,083 | 1,220 / 1,405 µm² | 31% | +422.8 / +819.5 ps | +100.1 / +48.5 ps | 1,594, 184, 76, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (40,449 cells at synthesis after) | `make pnr PNR_TOP=ht_crcsel` |
