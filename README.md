@@ -215,15 +215,15 @@ ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 | `ht_pmsort` | full | 12,505 | 1,608 µm² / none | 31% | +439.1 / +906.4 ps | +104.3 / +51.7 ps | 4,791, 1,054, 848, 22, 2, 2, 0 | passed, with the sibling order (112 compares) | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 9,083 | 1,220 / 1,405 µm² | 31% | +422.8 / +819.5 ps | +100.1 / +48.5 ps | 1,594, 184, 76, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
-| `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (40,449 cells at synthesis after) | `make pnr PNR_TOP=ht_crcsel` |
+| `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (39,045 cells at synthesis on the present RTL) | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | reduced (PE 16, NMAX 256) | 36,168 (28,214 small) before the finer clock gates, 46,764 at full size after them | 4,735 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_frozen PNR_SIZE=reduced` |
-| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced) before the finer clock gates, 85,087 at full size after them | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
+| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced) before the finer clock gates, 86,130 at full size on the present RTL | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
 | `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was cut off in detailed routing at the end of its session | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
-| `ht_sclpay` | full (no PE or NMAX) | 31,156 | | | | | | not run | `make pnr PNR_TOP=ht_sclpay` |
+| `ht_sclpay` | full (no PE or NMAX) | 31,156 before placement | | | | | 26,935 at 80% of the first pass | the first run as a block (M2 to M5) was stopped by the kernel for lack of memory in detailed routing at 12.0 GB, while other builds shared the machine, so it is no finished run | `make pnr PNR_TOP=ht_sclpay` |
 | `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 4,313 | 547 µm² / none | 31% | +45.4 / +666.0 ps | +117.3 / +57.6 ps | 1,696, 339, 227, 6, 0 | passed as a block (M2 to M5), first run 4,310 cells with routing up to M7 | `make pnr PNR_TOP=ht_sclrank` |
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,244 | 522 µm² / none | 31% | +276.3 / +506.2 ps | +107.2 / +52.2 ps | 1,195, 131, 85, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
 | `ht_sclline` | full | 4,005 | 501 µm² / none | 32% | +278.4 / +640.7 ps | +98.5 / +49.8 ps | 616, 39, 24, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclline` |
-| `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,350 / 16,180 µm² before placement | | | | | synthesis (+141.4 ps before placement), floorplan, macro placement, power grid and pin placement passed; the first full run was stopped in global placement at the end of its time | `make pnr PNR_TOP=ht_sclnode` |
+| `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,341 / 16,180 µm² before placement | 57.9% with the blocks, 183 µm die | −43.2 ps WC after global placement, before timing repair | | | synthesis, floorplan, macro placement, power grid, pin placement and global placement passed on the block-sized die (overflow 0.0995); not run further | `make -C syn stage TOP=ht_sclnode STAGE=3_3_place_gp` |
 | `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (263,546 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
 The router converges on its own. Its violations are end-of-line keep-out,
@@ -297,7 +297,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040, equal to their `FLOPS` values | `make synth` |
 | cell area / macro area | | 101,690 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
-| worst setup slack of the units that the sibling order and the finer clock gates changed, alone, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (40,449), `ht_frozen` (46,764), `ht_ratercv` (85,087), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +718 / +340 / +1,111 ps; +960 / +127 / +127 ps; +967 / +672 / +806 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
+| worst setup slack of the units synthesized alone after the sibling order, the finer clock gates and the reset of their control state, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (39,045), `ht_frozen` (47,950), `ht_ratercv` (86,130), `ht_search` (36,477), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +730 / +337 / +1,109 ps; +973 / +186 / +186 ps; +972 / +629 / +831 ps; +891 / +522 / +522 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
 | worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
