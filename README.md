@@ -294,7 +294,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 115 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 69 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 806,293 | `make synth` |
-| flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040, equal to their `FLOPS` values | `make synth` |
+| flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040; every gate equal to its `FLOPS` value but the two job-header gates, which declared 433 flops each where synthesis kept 393 (the list-8 rerun fields are never read), so the `FLOPS` of that RTL sum to 72,120; the header gates now declare 393 | `make synth` |
 | cell area / macro area | | 101,690 µm² / 3,160 µm² | `make synth` |
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
 | worst setup slack of the units synthesized alone after the sibling order, the finer clock gates and the reset of their control state, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (39,045), `ht_frozen` (47,950), `ht_ratercv` (86,130), `ht_search` (36,477), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +730 / +337 / +1,109 ps; +973 / +186 / +186 ps; +972 / +629 / +831 ps; +891 / +522 / +522 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
@@ -342,12 +342,15 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, three of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen`, `ht_ratercv` and `ht_sclpay` have not been run, `ht_scllane` has the issue below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
+| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, some of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_frozen` and `ht_ratercv` have not finished a run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs`, and before the reset of the ring-room, address-issue and burst-limit state and the register files of the write master (about 200 more cells at synthesis) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the changes are checked by `status_wait`, `status_start`, `ring_strobes`, the `regs`, `rdm`, `wrm` and `order` proofs and the top-level tests |
-| The `ht_pmsort` and `ht_crcsel` layouts ran on the RTL before the sibling order of the sorter and the clock gates of the CRC batch stages | not run again since; both units were synthesized alone after the change and meet the clock (Measured results) |
-| `ht_sclnode` and `ht_sclcore` have not been laid out in full | the block flow has run `ht_sclnode` through pin placement on the final layout of `ht_sclrank`, and `ht_sclcore` through floorplan on abstracts of its blocks from `2_floorplan`, both on the RTL before the finer clock gates; every block must first pass `make pnr` with the block settings (routing on M2 to M5), and `ht_sclseq`, `ht_sclline`, `ht_sclpay` and `ht_scllane` have not |
-| A parent's die is sized from 30% utilization with its blocks counted at their full area, so `ht_sclnode` gets a 252 µm die in which its standard cells take about 5% of the free area, and `ht_sclcore` a 609 µm die | a block's own die already holds its whitespace at 30%; a denser parent has not been tried |
+| The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search` and `ht_ccecache` layouts before the reset of their control state | not run again since; `ht_crcsel` and `ht_search`, which holds `ht_ccecache`, were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
+| `ht_sclnode` and `ht_sclcore` have not been laid out in full, and `ht_sclnode` misses the clock after global placement by 43.2 ps on its 183 µm block-sized die (131.4 ps on the earlier 252 µm die), from `o_mag` of an `ht_sclrank` block, which the block's timing model puts about 1,070 ps after the clock | timing repair and routing have not run on the parent; `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
+| The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
+| The duplicate check of `ht_search_ret` reads the reorder store once for every earlier found record of the job whose RNTI index, A, CCE overlap and 24-bit payload signature match, lowest first, until a payload matches in full, so it is a loop that searches a RAM | it takes one read unless two different payloads share a signature (`dup_signature`), and at most 47 reads or 193 cycles a record, inside the retirement bound; an exact check in a fixed number of cycles needs every found payload in flops, about 3,500 more flops and 20,000 more cells in `ht_search`, and any shorter signature lets different payloads collide |
+| The input paths of the SC core from `i_upd_parent` keep little margin at synthesis: +38 ps at the reduced size and +20 ps at the small size in the flattened core, and +20 ps from the inputs of `ht_sclnode` alone | a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
+| Some registers that are always loaded before they are read are not reset: the request and check registers of `ht_bus_queue` (`check_*_r`, `req_*_r`, `merged_r`, `rsv_sum_r`, `hdr_r`), the write and read registers of `ht_bus_regs` (`wr_value_r`, `rd_*_r`, `awaddr_r`, `wstrb_r`) and `wlast_r` and `beat_addr_r` of `ht_bus_wrm`, and small tables stay in flops outside a wrapper (the descriptor FIFO of `ht_bus_rdm`, the burst table of `ht_bus_wrm`, the per-slot tables of `ht_bus_queue`) | every one is written before its first read after reset, which the top-level tests and the `regs`, `rdm`, `wrm` and `order` proofs check; the record and statistics queues of the write master are behind `ht_regfile` |
 | The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
-| The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort` and the finer clock gates, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 16 flops of the hard decisions to the count of `make synth` |
+| The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort`, the finer clock gates, the fork register of `ht_sclpath` and the reset of control state, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 82 ungated flops of the hard decisions and the fork register to the count of `make synth`; the header gates of `ht_search_order`, which declared 433 flops each in that RTL where synthesis kept 393, declare 393 now, and `make synth TOP=ht_search` on the present RTL found 393 each |
