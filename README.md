@@ -276,7 +276,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | cycles of the 36-candidate job, default / base build | at most 22,000 | 8,857 / 8,059 | `make test` (`target36`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.17% / 14.55% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.18% / 14.56% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
 | mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
@@ -290,8 +290,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 91.6% / 95.5%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 115 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 69 s of its 600 s limit | `make formal` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.6%, every cover point hit | `make coverage` |
+| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 68 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 94 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 806,293 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040; every gate equal to its `FLOPS` value but the two job-header gates, which declared 433 flops each where synthesis kept 393 (the list-8 rerun fields are never read), so the `FLOPS` of that RTL sum to 72,120; the header gates now declare 393 | `make synth` |
