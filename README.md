@@ -153,6 +153,9 @@ unit past 40,000 cells is laid out at a reduced size, which reads a copy of
 `rtl/ht_pkg.sv` in the unit's build folder (`build/syn_<unit>_<size>`).
 `PNR_SIZE=reduced` sets PE 16 and NMAX 256, and `PNR_SIZE=small` sets PE 8 and
 NMAX 128, the smallest NMAX that carries a level-1 code. LIST stays 8 at both.
+`ht_frozen` (26,302 cells small, 36,168 reduced) and `ht_ratercv` (39,607
+small, 60,708 reduced) are laid out at the small size, where a run ends within
+about two hours here, and `ht_scllane` and `ht_sclseq` at the reduced size.
 `ht_frozen` streams the positions below NMAX of the 512-entry reliability
 sequence in sequence order, and `ht_ratercv` writes its sub-block runs for every
 N from 128 up to NMAX. `make test` runs both units at the small size as well
