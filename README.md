@@ -216,7 +216,7 @@ ran with 2, and the block run of `ht_sclrank`, which ran with 3.
 |---|---|---|---|---|---|---|---|---|---|
 | `ht_bus` | full | 28,886 | 4,211 / 351 µm² | 32% | +357.7 / +509.6 ps | +78.1 / +22.5 ps | 5,479, 478, 155, 11, 0 | passed | `make pnr` |
 | `ht_pmsort` | full | 12,505 | 1,608 µm² / none | 31% | +439.1 / +906.4 ps | +104.3 / +51.7 ps | 4,791, 1,054, 848, 22, 2, 2, 0 | passed, with the sibling order (112 compares) | `make pnr PNR_TOP=ht_pmsort` |
-| `ht_ccecache` | full | 9,083 | 1,220 / 1,405 µm² | 31% | +422.8 / +819.5 ps | +100.1 / +48.5 ps | 1,594, 184, 76, 0 | passed, with the hold margin | `make pnr PNR_TOP=ht_ccecache` |
+| `ht_ccecache` | full | 9,030 | 1,214 / 1,405 µm² | 31% | +398.1 / +813.6 ps | +103.4 / +30.8 ps | 1,838, 141, 106, 0 | passed, with the reset of its control state | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (39,045 cells at synthesis on the present RTL) | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | small (PE 8, NMAX 128) | 26,302 (47,950 at full size on the present RTL) | 3,759 µm² / none | 32% | +286.0 / +456.3 ps | +98.5 / +49.2 ps | 7,354, 1,080, 735, 18, 1, 1, 0 | passed, on the RTL before the reset of its control state and the move of its node classifier into `ht_frozen_class` | `make pnr PNR_TOP=ht_frozen PNR_SIZE=small` |
@@ -347,7 +347,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_frozen` (small), `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, some of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs`, and before the reset of the ring-room, address-issue and burst-limit state and the register files of the write master (about 200 more cells at synthesis) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the changes are checked by `status_wait`, `status_start`, `ring_strobes`, the `regs`, `rdm`, `wrm` and `order` proofs and the top-level tests |
-| The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search`, `ht_ccecache` and `ht_frozen` layouts before the reset of their control state | not run again since; `ht_crcsel`, `ht_frozen` and `ht_search`, which holds `ht_ccecache`, were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
+| The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search` and `ht_frozen` layouts before the reset of their control state | not run again since; `ht_crcsel`, `ht_frozen` and `ht_search` were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full, and `ht_sclnode` misses the clock after global placement by 43.2 ps on its 183 µm block-sized die (131.4 ps on the earlier 252 µm die), from `o_mag` of an `ht_sclrank` block, which the block's timing model puts about 1,070 ps after the clock | timing repair and routing have not run on the parent; `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
