@@ -208,9 +208,8 @@ stages, such as `3_3_place_gp`.
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
 `PNR_SIZE=reduced` where the size says so) for the others. The utilization is
-that of the placed core. Each layout ran with 4 threads beside at most one other
-layout, except `ht_crcsel`, which ran alone with 7, the small units, which
-ran with 2, and the block run of `ht_sclrank`, which ran with 3.
+that of the placed core. Each layout ran beside at most one other layout with
+2 to 5 threads, except `ht_crcsel`, which ran alone with 7.
 
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -235,7 +234,10 @@ finished run of `ht_bus`, 2,823 of the 5,699 after the first pass are end-of-lin
 keep-out on M2 and 885 are rechecks on M2), and they fall with each pass until
 none is left. Detailed routing of `ht_bus` took 26 to 29 minutes and peaked at
 11.2 GB, that of `ht_pmsort` 31 minutes at 6.0 GB, and that of `ht_search`
-about 45 minutes at 14.4 GB. The router of `ht_crcsel` converges more slowly
+about 45 minutes at 14.4 GB. Beside another layout and test builds, detailed
+routing of `ht_pmsort` took 61 minutes at 5.6 GB with 3 threads and that of
+`ht_frozen` (small) 59 minutes at 10.3 GB with 4, in a layout of 1 hour 44
+minutes. The router of `ht_crcsel` converges more slowly
 (2,817 violations after its third pass, 76 after its fourth) and took 1 hour 43
 minutes at 15.7 GB, beside test builds. Earlier runs that were stopped with
 violations left had shared the machine with other builds, which slowed each pass
