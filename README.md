@@ -220,7 +220,7 @@ that of the placed core. Each layout ran beside at most one other layout with
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (39,045 cells at synthesis on the present RTL) | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | small (PE 8, NMAX 128) | 26,302 (47,950 at full size on the present RTL) | 3,759 µm² / none | 32% | +286.0 / +456.3 ps | +98.5 / +49.2 ps | 7,354, 1,080, 735, 18, 1, 1, 0 | passed, on the RTL before the reset of its control state and the move of its node classifier into `ht_frozen_class` | `make pnr PNR_TOP=ht_frozen PNR_SIZE=small` |
 | `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced) before the finer clock gates, 86,130 at full size on the present RTL | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
-| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was cut off in detailed routing at the end of its session | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
+| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was stopped in detailed routing before it ended | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 before placement | | | | | 26,935 at 80% of the first pass | the first run as a block (M2 to M5) was stopped by the kernel for lack of memory in detailed routing at 12.0 GB, while other builds shared the machine, so it is no finished run | `make pnr PNR_TOP=ht_sclpay` |
 | `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 4,313 | 547 µm² / none | 31% | +45.4 / +666.0 ps | +117.3 / +57.6 ps | 1,696, 339, 227, 6, 0 | passed as a block (M2 to M5), first run 4,310 cells with routing up to M7 | `make pnr PNR_TOP=ht_sclrank` |
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,244 | 522 µm² / none | 31% | +276.3 / +506.2 ps | +107.2 / +52.2 ps | 1,195, 131, 85, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
@@ -352,7 +352,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search` and `ht_frozen` layouts before the reset of their control state | not run again since; `ht_crcsel`, `ht_frozen` and `ht_search` were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full, and `ht_sclnode` misses the clock after global placement by 43.2 ps on its 183 µm block-sized die (131.4 ps on the earlier 252 µm die), from `o_mag` of an `ht_sclrank` block, which the block's timing model puts about 1,070 ps after the clock | timing repair and routing have not run on the parent; `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
-| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was cut off at the end of its session | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
+| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The duplicate check of `ht_search_ret` reads the reorder store once for every earlier found record of the job whose RNTI index, A, CCE overlap and 24-bit payload signature match, lowest first, until a payload matches in full, so it is a loop that searches a RAM | it takes one read unless two different payloads share a signature (`dup_signature`), and at most 47 reads or 193 cycles a record, inside the retirement bound; an exact check in a fixed number of cycles needs every found payload in flops, about 3,500 more flops and 20,000 more cells in `ht_search`, and any shorter signature lets different payloads collide |
 | The input paths of the SC core from `i_upd_parent` keep little margin at synthesis: +38 ps at the reduced size and +20 ps at the small size in the flattened core, and +20 ps from the inputs of `ht_sclnode` alone | a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
