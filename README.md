@@ -105,7 +105,7 @@ elab and formal running beside the builds, and then runs test, coverage and
 mutants side by side. Each stage writes its log to `build/ci`, and the logs are
 printed at the end. The last run on a clean clone with an empty `HOME`, held to
 5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout, took
-2,528 seconds. The longest stage is the mutants, three of which hang their
+1,965 seconds. The longest stage is the mutants, three of which hang their
 test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
@@ -118,7 +118,7 @@ test until the testbench's cycle watchdog ends it.
 | `make formal` | SymbiYosys checks of the bus ports, the record path, the retirement bound, the progress bounds of the bus masters and the decoding bound (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
-| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
+| `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` or `small` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
 | `make gates` | the `ht_bus` ports of one top-level test replayed in Icarus on the netlist of `make synth TOP=ht_bus`, which `make pnr` synthesizes the same way, from X and from a random flop state, outside CI |
 | `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
