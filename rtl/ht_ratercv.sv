@@ -439,8 +439,8 @@ module ht_ratercv
     c_llr_r <= b_llr_r;
     for (int s = 0; s < SIZES; s++) begin
       for (int r = 0; r < size_runs(s); r++) begin
-        c_block_r[size_first_run(s)+r] <=
-            ht_tables_pkg::SUBBLOCK_PATTERN[SUB_BLOCK_W'(int'(b_group_r)*size_runs(s)+r)];
+        c_block_r[size_first_run(s)+r] <= ht_tables_pkg::SUBBLOCK_PATTERN[
+            SUB_BLOCK_W'(unsigned'(int'(b_group_r)*size_runs(s)+r))];
       end
     end
 
