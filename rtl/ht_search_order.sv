@@ -479,7 +479,8 @@ module ht_search_order
 
   // payloads as offered in the previous cycle
   always_ff @(posedge i_clk) begin
-    cand_wait_r <= o_cand_valid && !i_cand_ready;
+    if (!i_rst_n) cand_wait_r <= 1'b0;
+    else cand_wait_r <= o_cand_valid && !i_cand_ready;
     cand_past_r <= cand_port;
   end
 

@@ -379,7 +379,8 @@ module ht_search_ret
 
   // payloads as offered in the previous cycle
   always_ff @(posedge i_clk) begin
-    rec_wait_r <= o_rec_valid && !i_rec_ready;
+    if (!i_rst_n) rec_wait_r <= 1'b0;
+    else rec_wait_r <= o_rec_valid && !i_rec_ready;
     rec_past_r <= rec_port;
   end
 

@@ -496,14 +496,21 @@ module ht_search_seq
 
   // payloads as offered in the previous cycle
   always_ff @(posedge i_clk) begin
-    load_wait_r <= o_load_valid && !i_load_ready;
-    load_past_r <= load_port;
-    rc_wait_r <= o_rc_valid && !i_rc_ready;
-    rc_past_r <= rc_port;
-    build_wait_r <= o_build_valid && !i_build_ready;
+    if (!i_rst_n) begin
+      load_wait_r  <= 1'b0;
+      rc_wait_r    <= 1'b0;
+      build_wait_r <= 1'b0;
+      pass_wait_r  <= 1'b0;
+    end else begin
+      load_wait_r  <= o_load_valid && !i_load_ready;
+      rc_wait_r    <= o_rc_valid && !i_rc_ready;
+      build_wait_r <= o_build_valid && !i_build_ready;
+      pass_wait_r  <= o_pass_valid && !i_pass_ready;
+    end
+    load_past_r  <= load_port;
+    rc_past_r    <= rc_port;
     build_past_r <= build_port;
-    pass_wait_r <= o_pass_valid && !i_pass_ready;
-    pass_past_r <= o_pass_cfg;
+    pass_past_r  <= o_pass_cfg;
   end
 
   // recovery starts follow the loads one for one
