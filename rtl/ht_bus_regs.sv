@@ -115,6 +115,8 @@ module ht_bus_regs
   logic [IRQ_BITS-1:0] irq_status_r;
   logic [IRQ_BITS-1:0] irq_status_nxt;
   logic [IRQ_BITS-1:0] irq_enable_r;
+  logic [IRQ_BITS-1:0] irq_enable_nxt;
+  logic irq_r;
   logic [BASE_LO_W-1:0] base_lo_r;
   logic [BASE_HI_W-1:0] base_hi_r;
   logic [RING_IDX_W-1:0] size_r;
@@ -346,20 +348,25 @@ module ht_bus_regs
   assign irq_event[IRQ_DONE] = i_job_done;
   assign irq_event[IRQ_ERROR] = i_job_done && i_job_error;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+  assign irq_enable_nxt = irq_enable_we ? wr_value_r[IRQ_BITS-1:0] : irq_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
       irq_enable_r <= '0;
+      irq_r <= 1'b0;
       stats_r <= '0;
     end else begin
       irq_status_r <= irq_status_nxt;
-      if (irq_enable_we) irq_enable_r <= wr_value_r[IRQ_BITS-1:0];
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
       if (i_job_done) stats_r <= i_job_stats;
     end
   end
 
-  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
+  // The line leaves a flop, because a status bit rising on the edge where its enable falls
+  // would pulse an AND of the two registers, and the receiver samples it on another clock.
+  assign o_irq = i_rst_n && irq_r;
 
   // read channel
   assign o_axil_arready = i_rst_n && !ar_held_r && !rvalid_r;
@@ -438,6 +445,9 @@ module ht_bus_regs
         && {1'b0, i_ring_rsv} < o_ring_span);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     size_r == '0 && !ring_clear_r |-> rd_r == '0 && i_ring_wr == '0 && i_ring_rsv == '0);
+
+  // interrupt line follows the enabled status
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
   // nothing offered or taken in reset
   assert property (@(posedge i_clk)
