@@ -486,8 +486,8 @@ Errors
    * - Event
      - Response
    * - RRESP SLVERR or DECERR on a fetch
-     - every candidate whose CCEs include a byte of that beat gets a bus-error
-       record, ``ERROR`` at done
+     - the CCEs of that fetch with a byte in that beat are marked, every
+       candidate on a marked CCE gets a bus-error record, ``ERROR`` at done
    * - BRESP SLVERR or DECERR on a record
      - record lost, ``RING_WR`` still advances, ``ERROR`` at done
    * - invalid candidate
@@ -504,10 +504,12 @@ Errors
    * - read or write of an unmapped offset, including job word 15
      - DECERR
 
-A fetch error is kept for the CCE for the rest of the job when the CCE cache is
-built in, so a later candidate on the same CCE also gets a bus-error record.
-Without the cache every candidate fetches its own CCEs and is judged by its own
-fetch.
+A fetch that reads the same beat and gets OKAY marks nothing, so the
+candidates of a CCE that shares the beat but was fetched by another request
+are decoded from their data. A mark is kept for the rest of the job when the
+CCE cache is built in, so a later candidate on the same CCE also gets a
+bus-error record. Without the cache every candidate fetches its own CCEs and is
+judged by its own fetch.
 
 Ordering
 --------
