@@ -65,8 +65,9 @@ and ``o_irq`` is low, so no transfer is accepted. Reset abandons every
 transaction in flight, so the memory system and the host must be reset with the
 block. Reset empties the job queue, clears the ring registers, the interrupt
 registers and the statistics, and invalidates the decoder tables and the CCE
-cache. The first cycle with ``i_rst_n`` high is an ordinary cycle, in which the
-slave can accept an AXI4-Lite address.
+cache. One cycle with ``i_rst_n`` low is a complete reset. The first cycle with
+``i_rst_n`` high is an ordinary cycle, in which ``AWREADY``, ``WREADY`` and
+``ARREADY`` of the slave are high.
 
 Register map
 ------------
@@ -98,7 +99,8 @@ while a job is queued or running. Reserved bits read as zero and ignore writes.
      - ``STATUS``
      - RO
      - 0
-     - [2:0] jobs queued or running (0 to 4), [3] a job is running,
+     - [2:0] jobs queued or running (0 to 4), [3] a job has started and is
+       not done,
        [4] the oldest job that has not started waits for ring room, updated
        within 8 cycles
    * - 0x00C
@@ -431,9 +433,9 @@ order.
        or a last CCE above 255; not decoded
 
 Bus-error and config-error records carry zero in every field but status and
-candidate. A duplicate record keeps the RNTI index, metric and abort flag of its own
-pass. A not-found record carries the metric of the pass it reports, which
-is the best path at an abort.
+candidate. A duplicate record keeps the RNTI index, metric, rerun flag and abort
+flag of its own pass. A not-found record carries the metric of the pass it
+reports, which is the best path at an abort.
 
 Ring
 ----
@@ -442,8 +444,9 @@ The ring holds ``RING_SIZE`` records from ``ring_base``. Its three indices count
 modulo twice the ring size, so a full ring and an empty one differ:
 
 * ``RING_WR`` advances by one for every record whose write response has
-  returned, with either response, so a burst of several records advances it
-  by its length when its response returns,
+  returned, with either response, and counts the record from the cycle after
+  the handshake of that response, so a burst of several records advances it
+  by its length at once,
 * ``RING_RSV`` advances by the candidate count when a job starts,
 * ``RING_RD`` is written by software after it has read records.
 
@@ -453,15 +456,19 @@ The ring is empty when ``RING_WR`` equals ``RING_RD`` and holds
 candidate count, so a started job never waits for ring space.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while
-no job is queued or running. Such a write clears all three indices unless it
-writes no byte. A size outside the range of the register map is refused with
+no job is queued or running. Such a write clears all three indices. Only a
+write with every strobe clear writes no byte, so a write whose strobes select
+only reserved bytes (``RING_SIZE`` bytes 3:2, ``RING_BASE_HI`` bytes 3:1) also
+clears them. A size outside the range of the register map is refused with
 SLVERR. ``RING_RD`` can be written at any time.
 A value ``v`` is taken when ``v`` is below 2 ``RING_SIZE`` and
 (``v`` - ``RING_RD``) mod 2 ``RING_SIZE`` is at most
 (``RING_WR`` - ``RING_RD``) mod 2 ``RING_SIZE``, and is refused with SLVERR
-otherwise. A write that races a record is judged against the write index of
-the cycle in which the write is performed, so it can free only records whose
-write responses have returned.
+otherwise. A ``RING_RD`` write counts a record in ``RING_WR`` when the later
+of its address and data handshakes comes no earlier than the cycle before the
+handshake of that record's write response, and does not count it when both of
+its handshakes come earlier. A record is thus freed only after its write
+response has returned.
 
 Records are written as INCR bursts of 1 to 16 beats that never cross the ring
 end or a 4 KB boundary. A job is done when the write response of its last
@@ -472,10 +479,17 @@ Interrupt
 
 When a job is done, ``IRQ_STATUS.DONE`` is set, and ``IRQ_STATUS.ERROR`` is set
 too when any record of the job had status bus error or config error or received
-a write response of SLVERR or DECERR. ``o_irq`` is high while any bit of
-``IRQ_STATUS`` is set together with its enable. Writing one to a status bit
-clears it. When a clear and a new event on the same bit fall in the same cycle,
-the bit stays set. The statistics registers are loaded when a job is done.
+a write response of SLVERR or DECERR. These bits are set, and the statistics
+registers loaded, two cycles after the handshake of the write response of the
+job's last record. Writing one to a status bit clears it. When a clear and a
+new event on the same bit fall in the same cycle, the bit stays set.
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with its
+enable, and it changes in the same cycle as those registers. It rises in the
+cycle in which ``DONE`` reads set, and falls in the cycle in which a clearing
+``IRQ_STATUS`` write or an ``IRQ_ENABLE`` write takes effect. The line is
+driven by a single flop, so it does not pulse when a status bit and its enable
+change on the same edge.
 
 Errors
 ------
@@ -502,7 +516,7 @@ Errors
        ``RING_RSV``, statistics)
      - SLVERR
    * - read or write of an unmapped offset, including job word 15
-     - DECERR
+     - DECERR, also for a write to job word 15 while all four slots hold jobs
 
 A fetch that reads the same beat and gets OKAY marks nothing, so the
 candidates of a CCE that shares the beat but was fetched by another request
@@ -525,7 +539,7 @@ Ordering
      - taken one at a time in the order of their write responses; a write
        answered SLVERR changed nothing
    * - ``RING_RD`` write while records land
-     - judged against ``RING_WR`` of the cycle the write is performed
+     - a record counts by the handshake rule of section Ring
    * - ``IRQ_STATUS`` clear in the cycle a job is done
      - the new event wins, the bit stays set
    * - ring base or size write in the cycle a job is queued by the doorbell
@@ -545,9 +559,10 @@ the memory keeps to these limits:
 
 The bound is the sum of the terms below over the candidates of the job, plus
 2,961 cycles. A candidate with a configuration error adds its 338 cycles of
-retirement alone. ``L`` is the aggregation level of a candidate, and ``T`` is
-the pass bound of *Decoder core*, section Pass bound, for the
-candidate's ``N`` and ``K``.
+retirement alone. A candidate with a bus error adds the shares of fetch,
+recovery and table build, and retirement, but no decoding share. ``L`` is the
+aggregation level of a candidate, and ``T`` is the pass bound of *Decoder
+core*, section Pass bound, for the candidate's ``N`` and ``K``.
 
 .. list-table::
    :header-rows: 1
