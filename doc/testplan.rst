@@ -395,11 +395,12 @@ the memory keeps to the conditions of the job bound.
        reader speed and ring size drawn from the seed.
    * - ``target36``
      - ``target36``
-     - The 36-candidate job with first data after 40 cycles and every ready
-       low half the time, with the line words that software writes for its
-       Es/N0 (6 dB, above the threshold of every level, so no word is written
-       and every level keeps its defaults). Prints ``MEASURE target36_cycles N
-       target 22000`` and ``met`` or ``missed``, counting from the doorbell's
+     - The 36-candidate job (sigma 0.5 per coded bit, LLR scale 8) with first
+       data after 40 cycles and every ready low half the time, with the line
+       words that software writes for its Es/N0 (6 dB, above the threshold of
+       every level, so no word is written and every level keeps its
+       defaults). Prints ``MEASURE target36_cycles N target 22000`` and
+       ``met`` or ``missed``, counting from the doorbell's
        response to the last write response. The test fails above 22,000
        cycles. When the job writes line words, the same job with every word
        left to its default runs after it and ``MEASURE

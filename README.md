@@ -282,8 +282,8 @@ build (`default.*`) and on the build without cache and adaptive list
 |---|---|---|---|
 | cycles of the 36-candidate job, default / base build | at most 22,000 | 8,857 / 8,059 | `make test` (`target36`) |
 | mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.18% / 14.56% | `make test` (`enable_fraction`) |
-| mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
-| mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
+| mean depth at abort on the noise-only job (sigma 1.0 per coded bit, LLR scale 8, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
+| mean depth at abort on the 34 noise candidates of the 36-candidate job (sigma 0.5, LLR scale 8), default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
 | CCEs fetched for the 36-candidate job, with / without cache | each CCE once with the cache | 42 / 124 | `make test` (`cce_fetch_count`) |
 | cycles of the 48-candidate bound job against the job bound, default / base build | within the bound | 60,166 of 479,641 / 38,592 of 362,921 | `make test` (`bound48`) |
