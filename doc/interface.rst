@@ -426,7 +426,7 @@ order.
        was reported found with the same RNTI index, A and payload
    * - 3
      - bus error
-     - a fetch of one of its CCEs returned SLVERR or DECERR, not decoded
+     - one of its CCEs was marked by a fetch error (Errors), not decoded
    * - 4
      - config error
      - A outside 12 to 96, A + 24 above 108 L, a level other than 1, 2, 4, 8 or 16,
