@@ -111,7 +111,7 @@ test until the testbench's cycle watchdog ends it.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the build without cache and adaptive list (waivers with reasons in `rtl/ht.vlt`) |
-| `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets |
+| `make elab` | Yosys reads both builds and checks for latches, loops, undriven, undefined and multiply driven nets, and that `o_irq` comes from a flop gated only by `i_rst_n` |
 | `make test` | the test command: pytest on the code construction and on `sw/ht_regs.h` against the register map, then every unit, reference-model and top-level test on both builds (`dv/tests/testlist.txt`); tests in `dv/tests/known_issues.txt` run and are reported without failing the target |
 | `make builds` | every Verilator build of test and coverage |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests of the default build, and the cover points of `doc/testplan.rst`; exclusions with reasons in `dv/cov/exclusions.txt` |
