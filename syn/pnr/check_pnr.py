@@ -61,6 +61,93 @@ def read_corners(path):
     return fields, slack
 
 
+def tcl_words(line):
+    # words of one command, with bracketed and braced groups kept whole
+    words, word, depth = [], "", 0
+    for char in line:
+        depth += (char in "[{") - (char in "]}")
+        if char.isspace() and depth == 0:
+            if word:
+                words.append(word)
+            word = ""
+        else:
+            word += char
+    return words + [word] if word else words
+
+
+def port_names(word, line):
+    match = re.fullmatch(r"\[get_ports \{?([^{}]+)\}?\]", word)
+    if not match:
+        raise ReportError(f"unparsed port list in '{line}'")
+    return match.group(1).split()
+
+
+def port_budgets(path):
+    # smallest maximum delay of the non-clock inputs and of the outputs in an SDC written by
+    # OpenSTA, and the clock period
+    if not path.is_file():
+        raise ReportError(f"missing constraints {path}")
+    periods = []
+    clock_ports = set()
+    delays = {"set_input_delay": {}, "set_output_delay": {}}
+    for line in path.read_text().replace("\\\n", " ").splitlines():
+        words = tcl_words(line)
+        if not words or words[0] not in ("create_clock", *delays):
+            continue
+        options = {}
+        values = []
+        ports = []
+        index = 1
+        while index < len(words):
+            word = words[index]
+            if word in ("-name", "-period", "-waveform", "-clock", "-reference_pin"):
+                if index + 1 == len(words):
+                    raise ReportError(f"{path.name}: unparsed line '{line}'")
+                options[word] = words[index + 1]
+                index += 1
+            elif word in ("-min", "-max", "-rise", "-fall", "-add", "-add_delay", "-clock_fall",
+                          "-network_latency_included", "-source_latency_included"):
+                options[word] = True
+            elif word.startswith("[get_ports"):
+                ports += port_names(word, line)
+            elif re.fullmatch(r"-?\d+(\.\d*)?", word):
+                values.append(float(word))
+            else:
+                raise ReportError(f"{path.name}: unparsed line '{line}'")
+            index += 1
+        if words[0] == "create_clock":
+            if "-period" not in options or not ports:
+                raise ReportError(f"{path.name}: clock without period or port in '{line}'")
+            periods.append(float(options["-period"]))
+            clock_ports.update(ports)
+            continue
+        if len(values) != 1 or not ports:
+            raise ReportError(f"{path.name}: unparsed line '{line}'")
+        if "-min" in options and "-max" not in options:
+            continue
+        for port in ports:
+            known = delays[words[0]].get(port, values[0])
+            delays[words[0]][port] = min(known, values[0])
+    if len(periods) != 1:
+        raise ReportError(f"{path.name} creates {len(periods)} clocks, not one")
+    inputs = [delay for port, delay in delays["set_input_delay"].items()
+              if port not in clock_ports]
+    outputs = list(delays["set_output_delay"].values())
+    if not inputs or not outputs:
+        raise ReportError(f"{path.name} sets no maximum input or output delay")
+    return min(inputs), min(outputs), periods[0]
+
+
+def budget_failures(budgets):
+    # a path between two units laid out apart is timed in two halves, so their sum must cover
+    # the period. write_sdc rounds to four decimals.
+    inputs, outputs, period = budgets
+    if inputs + outputs < period - 1e-3:
+        return [f"maximum input delay {inputs} ps and output delay {outputs} ps add up to "
+                f"{inputs + outputs:.1f} ps, less than the period {period} ps"]
+    return []
+
+
 def route_drc_count(path):
     # one "violation type" line per violation that the router left
     if not path.is_file():
@@ -142,8 +229,9 @@ def check(work, design):
     flow_hold = flow_count(finish, "hold violation count", finish_path)
 
     fields, slack = read_corners(work / "pnr_corners.txt")
+    budgets = port_budgets(work / "results/asap7" / design / "base" / "6_final.sdc")
 
-    failures = []
+    failures = budget_failures(budgets)
     if fields["design"] != design:
         failures.append(f"corner report is for {fields['design']}")
     if not fields["parasitics"].startswith("extracted"):
@@ -171,6 +259,7 @@ def check(work, design):
         "size": package_size(work, design),
         "fields": fields,
         "slack": slack,
+        "budgets": budgets,
         "drc": drc,
         "cells": cells,
         "stdcells": stdcells,
@@ -192,6 +281,8 @@ def print_unit(design, figures, failures):
     print(f"{'utilization (%)':36s} {100 * figures['utilization']:.1f}")
     print(f"{'signal nets, unrouted':36s} {fields['signal_nets']}, {fields['unrouted_nets']}")
     print(f"{'router DRC violations':36s} {figures['drc']}")
+    print(f"{'port delays in, out, period (ps)':36s} "
+          + ", ".join(f"{value:.1f}" for value in figures["budgets"]))
     for corner in CORNERS:
         for check_type in ("setup", "hold"):
             value, failing = figures["slack"][(check_type, corner)]
@@ -244,10 +335,25 @@ def main():
     parser.add_argument("--work", type=Path)
     parser.add_argument("--design")
     parser.add_argument("--table", type=Path, help="build folder, one row for each unit laid out")
+    parser.add_argument("--budget-only", type=Path, metavar="SDC",
+                        help="check only the port delays of one SDC written by the flow")
     args = parser.parse_args()
 
     if args.table is not None:
         return print_table(args.table)
+    if args.budget_only is not None:
+        try:
+            budgets = port_budgets(args.budget_only)
+        except (ReportError, ValueError) as err:
+            print(f"FAIL: {err}")
+            return 1
+        failures = budget_failures(budgets)
+        print(f"port delays in, out, period (ps) "
+              + ", ".join(f"{value:.1f}" for value in budgets))
+        for failure in failures:
+            print(f"FAIL: {failure}")
+        print("FAIL" if failures else "PASS")
+        return 1 if failures else 0
     if args.work is None or args.design is None:
         parser.error("--work and --design, or --table")
 

@@ -148,7 +148,11 @@ a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
 `syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
 detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
 agree), and setup and hold slack are not negative at the slow (WC) and fast
-(BC) corners with extracted parasitics. A missing report or line fails it. A
+(BC) corners with extracted parasitics. It also refuses a unit whose smallest
+maximum input delay and smallest maximum output delay in the final SDC of the
+flow (`6_final.sdc`) add up to less than the clock period, because a path
+between two units laid out apart is then not timed over its whole length. A
+missing report or line fails it. A
 unit past 40,000 cells is laid out at a reduced size, which reads a copy of
 `rtl/ht_pkg.sv` in the unit's build folder (`build/syn_<unit>_<size>`).
 `PNR_SIZE=reduced` sets PE 16 and NMAX 256, and `PNR_SIZE=small` sets PE 8 and
