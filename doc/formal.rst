@@ -400,6 +400,9 @@ the reset after the first cycle.
    * - ``STATUS[4]`` equals the ring-wait condition of the oldest job not
        started, four cycles earlier
      - regs
+   * - ``o_irq`` is high out of reset exactly when a bit is set in both
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - regs
 
 Read errors are checked on the first request after reset, of one or two CCEs
 from a 16-byte aligned base, in which one beat chosen in reset is answered

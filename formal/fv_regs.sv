@@ -201,6 +201,11 @@ module fv_regs
     if (!i_rst_n) assert (!awready && !wready && !bvalid && !arready && !rvalid && !irq);
   end
 
+  // interrupt line equals the enabled status outside reset
+  always_comb begin
+    if (i_rst_n) assert (irq == |(u_regs.irq_status_r & u_regs.irq_enable_r));
+  end
+
   // one response for each address and data pair, one read at a time
   logic aw_fire;
   logic w_fire;
