@@ -82,7 +82,7 @@ Plan review
      - ``unit.sclcore``, ``ref.line``, ``noise_line``, ``line_end``,
        ``abort_depth``, ``abort_depth36``, ``make bler``. Row 21 replaced the
        first form of the line. Level 1 still misses the target at the SNR of
-       the 36-candidate job (``abort_depth36``), a known issue.
+       the 36-candidate job (``abort_depth36_level1``), a known issue.
    * - 8
      - A 16-to-8 sorting network of 7 to 10 compare layers does not fit two or
        three stages at 1.74 ns.
@@ -249,8 +249,8 @@ running design, its tests and its synthesis results.
        passes at every list size and level, and software writes the low-SNR
        words of the interface specification below each level's threshold.
      - ``target36``, ``enable_fraction``, ``abort_depth``, ``abort_depth36``,
-       ``rerun_found``, ``line_low_snr``, ``make bler``. Level 1 of
-       ``abort_depth36`` is a known issue.
+       ``rerun_found``, ``line_low_snr``, ``make bler``. Level 1 of the
+       36-candidate job (``abort_depth36_level1``) is a known issue.
 
 Metric line review
 ------------------

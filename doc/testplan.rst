@@ -428,7 +428,16 @@ the memory keeps to the conditions of the job bound.
      - ``target36``
      - The noise candidates of the 36-candidate job (the 34 that carry no
        transmitted DCI, with the line words of ``target36``), measured and
-       judged as ``abort_depth``, one job per level and payload size.
+       judged as ``abort_depth``, one job per level and payload size, except
+       that level 1 is printed and not judged. Levels 2 to 16 and the mean
+       over all levels must be under 40%.
+   * - ``abort_depth36_level1``
+     - ``target36``
+     - The level-1 noise candidates of the 36-candidate job alone, as one job
+       and then one job per payload size. The mean depth at abort of level 1
+       must be under 40% of the information bits. The other checks of
+       ``abort_depth`` run too, and ``abort_depth36`` makes them on the same
+       candidates.
    * - ``node_mix``
      - ``node_mix``
      - One window of noisy DCIs, other payload sizes on their CCEs and noise,

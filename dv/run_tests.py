@@ -96,6 +96,15 @@ def main():
             known_failed.append((name, reason))
         else:
             failed.append((name, reason))
+
+    # The known-issues file also holds formal, mutant and cover entries, so only the entries of a
+    # group that this list runs (default, base, ref, unit) are held to its names.
+    names = {name for name, *_ in jobs}
+    groups = {name.split(".", 1)[0] for name in names}
+    for name in known:
+        if name.split(".", 1)[0] in groups and name not in names:
+            failed.append((name, f"listed in {args.known} but not in the test list"))
+
     for name in passed:
         print(f"PASS {name}")
     for name, reason in known_failed:

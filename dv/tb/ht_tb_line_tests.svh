@@ -365,10 +365,17 @@ task automatic test_line_reset_words(output string why);
            runs[1].exp_stats.aborts, runs[1].exp_stats.depth);
 endtask
 
-// Mean depth at abort of the noise candidates of a job at the ports. The candidates run as one
-// job, then as one job per level and payload size, so that STAT_DEPTH over STAT_ABORTS and K
-// gives each level, and the jobs of the levels must add up to the whole.
-task automatic measure_abort_depth(job_c job, string what, output bit met);
+// level index 0 is aggregation level 1
+localparam bit [LEVELS-1:0] DEPTH_LEVELS_ALL = '1;
+localparam bit [LEVELS-1:0] DEPTH_LEVEL_ONE = LEVELS'(1);
+
+// Mean depth at abort of the noise candidates of a job at the ports. The candidates of the
+// measured levels run as one job, then as one job per level and payload size, so that STAT_DEPTH
+// over STAT_ABORTS and K gives each level, and the jobs of the levels must add up to the whole.
+// A level that is measured but not judged is printed and leaves met alone. The mean over all
+// measured levels is always judged.
+task automatic measure_abort_depth(job_c job, string what, bit [LEVELS-1:0] measured,
+                                   bit [LEVELS-1:0] judged, output bit met);
   longint depth[LEVELS];
   longint bits[LEVELS];
   longint aborts[LEVELS];
@@ -388,6 +395,7 @@ task automatic measure_abort_depth(job_c job, string what, output bit met);
   foreach (job.cand[i]) begin
     bit seen;
     if (!cand_is_valid(job.cand[i]) || tx_cand_of(job, i) >= 0) continue;
+    if (!measured[level_index(job.cand[i].level)]) continue;
     noise.push_back(i);
     seen = 1'b0;
     foreach (sizes[s]) if (sizes[s] == int'(job.cand[i].a)) seen = 1'b1;
@@ -416,16 +424,19 @@ task automatic measure_abort_depth(job_c job, string what, output bit met);
   aborts_all = 0;
   foreach (levels[g]) begin
     bit level_met;
+    string remark;
     if (bits[g] == 0) continue;
     level_met = 100 * depth[g] < 40 * bits[g];
-    met &= level_met;
+    remark = "";
+    if (judged[g]) met &= level_met;
+    else remark = ", not judged in this test";
     depth_all += depth[g];
     bits_all += bits[g];
     aborts_all += aborts[g];
     $display(
-        "MEASURE %s level %0d depth %0d over %0d aborted passes (%0.1f%% of the information bits), target under 40%%: %s",
+        "MEASURE %s level %0d depth %0d over %0d aborted passes (%0.1f%% of the information bits), target under 40%%: %s%s",
         what, levels[g], depth[g], aborts[g], 100.0 * real'(depth[g]) / real'(bits[g]),
-        level_met ? "met" : "missed");
+        level_met ? "met" : "missed", remark);
   end
   if (longint'(whole.depth) != depth_all || longint'(whole.aborts) != aborts_all)
     tb_error($sformatf(
@@ -452,7 +463,8 @@ task automatic measure_abort_depth(job_c job, string what, output bit met);
 endtask
 
 // noise-only jobs, or the noise candidates of a job with DCIs
-task automatic test_abort_depth_levels(output string why);
+task automatic test_abort_depth_levels(bit [LEVELS-1:0] measured, bit [LEVELS-1:0] judged,
+                                       output string why);
   job_c list[$];
   bit met;
   env.load_vectors(list, why);
@@ -462,8 +474,8 @@ task automatic test_abort_depth_levels(output string why);
     return;
   end
   env.memory_for_bound();
-  measure_abort_depth(list[0], test_name, met);
-  if (!met) tb_error($sformatf("%s: mean depth at abort not under 40%% at every level", test_name));
+  measure_abort_depth(list[0], test_name, measured, judged, met);
+  if (!met) tb_error($sformatf("%s: mean depth at abort not under 40%% where judged", test_name));
 endtask
 
 // candidate i carries a transmitted DCI
@@ -1366,7 +1378,9 @@ task automatic run_line_test(string name, output bit handled, output string why)
     "margin_rerun": test_margin_rerun(why);
     "line_reset_words": test_line_reset_words(why);
     "line8_unused": test_line8_unused(why);
-    "abort_depth", "abort_depth36": test_abort_depth_levels(why);
+    "abort_depth": test_abort_depth_levels(DEPTH_LEVELS_ALL, DEPTH_LEVELS_ALL, why);
+    "abort_depth36": test_abort_depth_levels(DEPTH_LEVELS_ALL, ~DEPTH_LEVEL_ONE, why);
+    "abort_depth36_level1": test_abort_depth_levels(DEPTH_LEVEL_ONE, DEPTH_LEVEL_ONE, why);
     default: handled = 1'b0;
   endcase
   if (handled && why == "" && errors == 0 && !REF_MODEL) why = "no reference model";

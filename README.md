@@ -283,7 +283,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | cycles of the 36-candidate job, default / base build | at most 22,000 | 8,857 / 8,059 | `make test` (`target36`) |
 | mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.18% / 14.56% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
-| mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`) |
+| mean depth at abort on the 34 noise candidates of the 36-candidate job, default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`, level 1 in `abort_depth36_level1`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
 | CCEs fetched for the 36-candidate job, with / without cache | each CCE once with the cache | 42 / 124 | `make test` (`cce_fetch_count`) |
 | cycles of the 48-candidate bound job against the job bound, default / base build | within the bound | 60,166 of 479,641 / 38,592 of 362,921 | `make test` (`bound48`) |
@@ -346,7 +346,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 
 | Issue | Reason |
 |---|---|
-| Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
+| Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36_level1`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_frozen` (small), `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, some of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs`, and before the reset of the ring-room, address-issue and burst-limit state and the register files of the write master (about 200 more cells at synthesis) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the changes are checked by `status_wait`, `status_start`, `ring_strobes`, the `regs`, `rdm`, `wrm` and `order` proofs and the top-level tests |
 | The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search` and `ht_frozen` layouts before the reset of their control state | not run again since; `ht_crcsel`, `ht_frozen` and `ht_search` were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
