@@ -750,6 +750,26 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        ``JOB_SIZE`` of the first cycle. Every job is placed at the same base with other LLRs, so
        tables or CCEs kept through a reset give wrong records. The last job
        runs to the end.
+   * - ``reset_one_cycle``
+     - ``ratematch``, then ``smoke``
+     - Six resets of exactly one rising edge, each while the five-candidate
+       job is fetched and decoded and a valid/ready pair inside
+       ``ht_search`` is held (valid high and ready low at the reset edge).
+       The pairs are, in order, the candidate stream of ``u_order``, the
+       record stream of ``u_ret``, and the load, recovery, table build and
+       pass streams of ``u_seq``. Round ``n`` (0 to 5) waits for pair ``n``
+       and, 400 cycles on, takes the first held pair in that order. The
+       first round starts looking 300 cycles after the doorbell and the
+       others at the doorbell, and a round fails when no pair is held before
+       the job ends. With this memory the record and pass streams are never
+       held, nor the load stream in the build without cache and adaptive
+       list, so those rounds fall back to the candidate stream. The
+       assertions of the design must hold through every release, which is
+       made as in ``reset_mid_job``. Both addresses must be taken in the
+       first cycle, the ring, interrupt and statistics registers must read
+       their reset values, a doorbell with only ``JOB_SIZE`` written since
+       the reset must be refused and no burst may start before the next job
+       is queued. The second job then runs at the same base with other LLRs.
    * - ``bound48``
      - ``bound48``
      - 48 noiseless DCIs sent to an RNTI that differs from a monitored one

@@ -304,13 +304,20 @@ endtask
 task automatic reset_mid_job(output longint aw_cycle, output longint ar_cycle,
                              input logic [31:0] first_word, output logic [1:0] wresp,
                              output logic [1:0] rresp, output logic [31:0] status);
-  longint release_cycle;
   @(negedge clk);
   tbif.rst_n <= 1'b0;
   env.host.abort();
   env.mem.b_hold = 1'b0;
   repeat (3) @(posedge clk);
   @(negedge clk);
+  release_mid_job(aw_cycle, ar_cycle, first_word, wresp, rresp, status);
+endtask
+
+// called at a falling edge with the reset asserted
+task automatic release_mid_job(output longint aw_cycle, output longint ar_cycle,
+                               input logic [31:0] first_word, output logic [1:0] wresp,
+                               output logic [1:0] rresp, output logic [31:0] status);
+  longint release_cycle;
   tbif.rst_n <= 1'b1;
   env.env_clear();
   release_cycle = tbif.cycle;
@@ -434,6 +441,179 @@ task automatic test_reset_mid_job(output string why);
   end
   $display("%s: %0d resets, %0d found, %0d duplicates, %0d sent DCIs checked", test_name,
            rounds - 1, env.found_seen, env.dup_seen, env.tx_checked);
+endtask
+
+// valid/ready pairs inside the search unit whose assertions keep a flag of a held handshake, in
+// the order that reset_one_cycle takes them
+localparam int PAIRS = 6;
+localparam int HELD_FROM = 300;
+localparam int PREFER_CYCLES = 400;
+localparam logic [AXI_ADDR_W-1:0] RESET_BASE = 40'h00_0040_0000;
+
+logic [PAIRS-1:0] pairs_held;
+logic [PAIRS-1:0] pairs_at_edge;
+
+`ifndef HT_NETLIST
+assign pairs_held = {
+  u_dut.u_search.u_seq.o_pass_valid && !u_dut.u_search.u_seq.i_pass_ready,
+  u_dut.u_search.u_seq.o_build_valid && !u_dut.u_search.u_seq.i_build_ready,
+  u_dut.u_search.u_seq.o_rc_valid && !u_dut.u_search.u_seq.i_rc_ready,
+  u_dut.u_search.u_seq.o_load_valid && !u_dut.u_search.u_seq.i_load_ready,
+  u_dut.u_search.u_ret.o_rec_valid && !u_dut.u_search.u_ret.i_rec_ready,
+  u_dut.u_search.u_order.o_cand_valid && !u_dut.u_search.u_order.i_cand_ready
+};
+`else
+// the flat netlist has none of these nets
+assign pairs_held = '0;
+`endif
+
+always @(posedge clk) pairs_at_edge <= pairs_held;
+
+function automatic string pair_name(int pair);
+  case (pair)
+    0: return "u_order o_cand_valid/i_cand_ready";
+    1: return "u_ret o_rec_valid/i_rec_ready";
+    2: return "u_seq o_load_valid/i_load_ready";
+    3: return "u_seq o_rc_valid/i_rc_ready";
+    4: return "u_seq o_build_valid/i_build_ready";
+    default: return "u_seq o_pass_valid/i_pass_ready";
+  endcase
+endfunction
+
+// from cycle from on, the first pair when it is held, after PREFER_CYCLES the lowest held pair,
+// and -1 once the job has ended
+task automatic wait_held_pair(int first, longint from, output int pair);
+  pair = -1;
+  forever begin
+    @(negedge clk);
+    if (env.jobs_done != 0) return;
+    if (tbif.cycle < from) continue;
+    if (pairs_held[first]) begin
+      pair = first;
+      return;
+    end
+    if (tbif.cycle < from + PREFER_CYCLES) continue;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (pairs_held[p]) begin
+        pair = p;
+        return;
+      end
+    end
+  end
+endtask
+
+// one-cycle resets at a handshake held inside the search unit, each round trying the pair of its
+// own number first. The sequencer pairs are held only while a job starts, so every round but the
+// first looks from the doorbell on. Both jobs are placed at the same base with other LLRs, so
+// tables or CCEs kept through a reset give wrong records.
+task automatic test_reset_one_cycle(output string why);
+  job_c list[$];
+  job_c after[$];
+  int used[PAIRS];
+  load_vector_list(list, why);
+  if (why != "") return;
+  if (list.size() != 2 || list[0].count() < 4 || list[0].count() > 6) begin
+    why = "a job of 4 to 6 candidates and a job to run after the resets are needed";
+    return;
+  end
+  list[0].base = RESET_BASE;
+  list[1].base = RESET_BASE;
+  env.memory_for_bound();
+  foreach (used[p]) used[p] = 0;
+  for (int round = 0; round < PAIRS; round++) begin
+    job_c one[$];
+    longint doorbell_cycle;
+    longint aw_cycle;
+    longint ar_cycle;
+    logic [1:0] wresp;
+    logic [1:0] rresp;
+    logic [31:0] status;
+    int pair;
+    int releases;
+    int reads;
+    int writes;
+    int records;
+    string what;
+    what = $sformatf("%s round %0d", test_name, round);
+    one.push_back(list[0]);
+    env.load_jobs(one);
+    env.set_ring(RING_FAR, 64);
+    env.set_irq_enable(2'b11);
+    env.stage_job(list[0]);
+    env.doorbell(list[0], OKAY, what);
+    doorbell_cycle = tbif.cycle;
+    wait_held_pair(round, doorbell_cycle + ((round == 0) ? HELD_FROM : 0), pair);
+    if (pair < 0) begin
+      tb_error($sformatf("%s: no handshake held inside the search unit before the job ended", what
+               ));
+      return;
+    end
+
+    // reset for exactly one rising edge
+    records = int'(env.g_done);
+    tbif.rst_n <= 1'b0;
+    env.host.abort();
+    env.mem.b_hold = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    if (!pairs_at_edge[pair])
+      tb_error($sformatf("%s: %s no longer held at the reset edge", what, pair_name(pair)));
+    used[pair]++;
+    $display("%s: reset %0d cycles after the doorbell with %s held, %0d records written", what,
+             tbif.cycle - doorbell_cycle, pair_name(pair), records);
+    releases = first_releases;
+    reads = env.reads_seen;
+    writes = env.writes_seen;
+    release_mid_job(aw_cycle, ar_cycle, list[1].word(JW_SIZE), wresp, rresp, status);
+
+    // state after the reset
+    if (first_releases != releases + 1) tb_error($sformatf("%s: the release was not seen", what));
+    if (!first_aw_taken || !first_ar_taken)
+      tb_error($sformatf(
+               "%s: first cycle took write address %0d and read address %0d",
+               what,
+               first_aw_taken,
+               first_ar_taken
+               ));
+    if (wresp !== OKAY)
+      tb_error($sformatf(
+               "%s: staging write in the first cycle answered %s", what, env.resp_name(wresp)));
+    if (rresp !== OKAY || status !== 32'h0)
+      tb_error($sformatf(
+               "%s: STATUS read in the first cycle: %s %08h", what, env.resp_name(rresp), status));
+    if (tbif.irq !== 1'b0) tb_error($sformatf("%s: o_irq high after the reset", what));
+    env.reg_expect(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+    env.reg_expect(REG_IRQ_ENABLE, 0, {what, ": IRQ_ENABLE"});
+    env.reg_expect(REG_RING_BASE_LO, 0, {what, ": RING_BASE_LO"});
+    env.reg_expect(REG_RING_BASE_HI, 0, {what, ": RING_BASE_HI"});
+    env.reg_expect(REG_RING_SIZE, 0, {what, ": RING_SIZE"});
+    env.reg_expect(REG_RING_WR, 0, {what, ": RING_WR"});
+    env.reg_expect(REG_RING_RD, 0, {what, ": RING_RD"});
+    env.reg_expect(REG_RING_RSV, 0, {what, ": RING_RSV"});
+    env.reg_expect(REG_STAT_PASSES, 0, {what, ": STAT_PASSES"});
+    env.reg_expect(REG_STAT_RERUNS, 0, {what, ": STAT_RERUNS"});
+    env.reg_expect(REG_STAT_ABORTS, 0, {what, ": STAT_ABORTS"});
+    env.reg_expect(REG_STAT_DEPTH, 0, {what, ": STAT_DEPTH"});
+
+    // the ring is set first, so the refusal comes from the written flags alone
+    env.set_ring(RING_FAR, 64);
+    env.doorbell(null, SLVERR, {what, ": doorbell with only JOB_SIZE written since the reset"});
+    env.wait_cycles(100);
+    env.expect_status(0, 0, 0, {what, ": after the refused doorbell"});
+    if (env.reads_seen != reads || env.writes_seen != writes)
+      tb_error($sformatf(
+               "%s: %0d read and %0d record bursts after the reset with no job queued",
+               what,
+               env.reads_seen - reads,
+               env.writes_seen - writes
+               ));
+    if (errors > 0) return;
+  end
+
+  after.push_back(list[1]);
+  env.run_jobs(after, 64, test_name);
+  $display("%s: resets at u_order %0d, u_ret %0d, u_seq load %0d, rc %0d, build %0d, pass %0d",
+           test_name, used[0], used[1], used[2], used[3], used[4], used[5]);
 endtask
 
 // longest job at the memory limits of the job bound
@@ -815,8 +995,8 @@ task automatic test_bound_small(output string why);
     if (env.jobs[k].room_cycle > start) start = env.jobs[k].room_cycle;
     if (k > 0 && env.jobs[k-1].done_cycle > start) start = env.jobs[k-1].done_cycle;
     $display("MEASURE bound_small job %0d of %0d candidates: %0d cycles, bound %0d", k,
-             env.jobs[k].count(), env.jobs[k].done_cycle - start,
-             job_bound(env.jobs[k], env.adaptive_en));
+             env.jobs[k].count(), env.jobs[k].done_cycle - start, job_bound(env.jobs[k],
+                                                                            env.adaptive_en));
   end
   if (env.bound_checked != short_jobs.size())
     tb_error($sformatf("%0d of %0d jobs held to the bound", env.bound_checked, short_jobs.size()));
@@ -835,6 +1015,7 @@ task automatic run_system_test(string name, output bit handled, output string wh
     "ring_moves": test_ring_moves(why);
     "both_errors": test_both_errors(why);
     "reset_mid_job": test_reset_mid_job(why);
+    "reset_one_cycle": test_reset_one_cycle(why);
     "bound48": test_bound48(why);
     "bound_small": test_bound_small(why);
     "rnti_equal": test_rnti_equal(why);
