@@ -47,10 +47,15 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CUR
 BLOCK_FLOPS = $(foreach block,$(BLOCKS),$(block) $$(cat $(call unit_work,$(block))/block_flops.txt))
 
 .PHONY: synth gate-flops pin-die layout stage pnr pnr-check pnr-table power clean flow-home blocks block \
-	abstract FORCE
+	abstract budget-table FORCE
 
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+
+# The flow follows constraint.sdc but not the budget table that it sources. A newer table
+# removes the clock period that the flow derives from the SDC, so synthesis runs again.
+budget-table:
+	@if [ budgets.tcl -nt $(RESULTS)/clock_period.txt ]; then rm -f $(RESULTS)/clock_period.txt; fi
 
 $(WORK)/ht_pkg.sv: $(PROJECT_ROOT)/rtl/ht_pkg.sv $(PROJECT_ROOT)/rtl/ht.f pnr/reduce_pkg.py
 	$(PYTHON) pnr/reduce_pkg.py --size $(PNR_SIZE) --out $(HT_PKG) --files $(HT_FILES)
@@ -61,7 +66,7 @@ blocks:
 	  $(MAKE) --no-print-directory block TOP=$$block FLAT=0 || exit 1; \
 	done
 
-block: flow-home $(PACKAGE_COPY)
+block: flow-home budget-table $(PACKAGE_COPY)
 ifeq ($(BLOCK_STAGE),6_final)
 	$(MAKE) --no-print-directory pnr
 else
@@ -86,7 +91,7 @@ $(RESULTS)/$(TOP).lef: $(RESULTS)/$(BLOCK_STAGE).odb $(WORK)/abstract_stage.txt
 	@test -s $(WORK)/block_flops.txt || { echo "no flop count of $(TOP)"; exit 1; }
 
 # synthesis, then timing of the netlist before placement at the slow corner
-synth: flow-home $(PACKAGE_COPY) blocks
+synth: flow-home budget-table $(PACKAGE_COPY) blocks
 	$(ORFS) synth
 	SYNTH_REPORT=$(WORK)/synth_report.txt SYNTH_PATHS=$(WORK)/synth_paths.txt \
 	  SYNTH_GATES=$(WORK)/synth_gates.txt HT_BLOCK_FLOPS="$(BLOCK_FLOPS)" \
@@ -105,7 +110,7 @@ pin-die: flow-home
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/pnr/pin_die.tcl RUN_LOG_NAME_STEM=1_4_pin_die
 
 # stock flow from synthesis to the final report
-layout: flow-home $(PACKAGE_COPY) blocks
+layout: flow-home budget-table $(PACKAGE_COPY) blocks
 	$(ORFS) synth
 	$(MAKE) --no-print-directory pin-die
 	$(ORFS) finish
@@ -113,7 +118,7 @@ layout: flow-home $(PACKAGE_COPY) blocks
 # the stock flow up to one of its stages (STAGE=3_3_place_gp), for a trial of a floorplan. The
 # abstracts of the blocks must already be written. A changed die is taken only by stages that
 # are removed first, because the flow does not track pin_die.mk.
-stage: flow-home $(PACKAGE_COPY)
+stage: flow-home budget-table $(PACKAGE_COPY)
 	@test -n "$(STAGE)" || { echo "STAGE is not set"; exit 1; }
 	$(ORFS) synth
 	$(MAKE) --no-print-directory pin-die

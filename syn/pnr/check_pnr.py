@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+BUDGET_TABLE = Path(__file__).resolve().parents[1] / "budgets.tcl"
 
 
 class ReportError(Exception):
@@ -82,16 +83,44 @@ def port_names(word, line):
     return match.group(1).split()
 
 
-def port_budgets(path):
-    # smallest maximum delay of the non-clock inputs and of the outputs in an SDC written by
-    # OpenSTA, and the clock period
+def port_name(bit):
+    return re.sub(r"(\[\d+\])+$", "", bit)
+
+
+def read_budget_table(path):
+    # rows of port_budget: driver unit and port, receiver unit and port, driver's share
+    if not path.is_file():
+        raise ReportError(f"missing budget table {path}")
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words or words[0].startswith("#"):
+            continue
+        patterns = ("port_budget", r"\w+", r"\w+(/\w+)*", r"\w+", r"\w+", r"\d*\.?\d+")
+        if len(words) != len(patterns) or not all(
+                re.fullmatch(pattern, word) for pattern, word in zip(patterns, words)):
+            raise ReportError(f"{path.name} line {number}: unparsed line '{line}'")
+        rows.append((*words[1:5], float(words[5])))
+    if not rows:
+        raise ReportError(f"{path.name} holds no rows")
+    return rows
+
+
+def read_port_delays(path):
+    # design, clock period and the maximum delays of every port bit in an SDC written by OpenSTA
     if not path.is_file():
         raise ReportError(f"missing constraints {path}")
+    designs = []
     periods = []
     clock_ports = set()
     delays = {"set_input_delay": {}, "set_output_delay": {}}
     for line in path.read_text().replace("\\\n", " ").splitlines():
         words = tcl_words(line)
+        if words[:1] == ["current_design"]:
+            if len(words) != 2:
+                raise ReportError(f"{path.name}: unparsed line '{line}'")
+            designs.append(words[1])
+            continue
         if not words or words[0] not in ("create_clock", *delays):
             continue
         options = {}
@@ -123,29 +152,86 @@ def port_budgets(path):
             continue
         if len(values) != 1 or not ports:
             raise ReportError(f"{path.name}: unparsed line '{line}'")
-        if "-min" in options and "-max" not in options:
-            continue
         for port in ports:
-            known = delays[words[0]].get(port, values[0])
-            delays[words[0]][port] = min(known, values[0])
+            port_values = delays[words[0]].setdefault(port, set())
+            if "-min" not in options or "-max" in options:
+                port_values.add(values[0])
+    if len(designs) != 1:
+        raise ReportError(f"{path.name} names {len(designs)} designs, not one")
     if len(periods) != 1:
         raise ReportError(f"{path.name} creates {len(periods)} clocks, not one")
-    inputs = [delay for port, delay in delays["set_input_delay"].items()
-              if port not in clock_ports]
-    outputs = list(delays["set_output_delay"].values())
+    inputs = {port: values for port, values in delays["set_input_delay"].items()
+              if port not in clock_ports}
+    outputs = delays["set_output_delay"]
     if not inputs or not outputs:
-        raise ReportError(f"{path.name} sets no maximum input or output delay")
-    return min(inputs), min(outputs), periods[0]
+        raise ReportError(f"{path.name} sets no input or output delay")
+    return designs[0], periods[0], {"input": inputs, "output": outputs}
 
 
-def budget_failures(budgets):
-    # a path between two units laid out apart is timed in two halves, so their sum must cover
-    # the period. write_sdc rounds to four decimals.
-    inputs, outputs, period = budgets
-    if inputs + outputs < period - 1e-3:
-        return [f"maximum input delay {inputs} ps and output delay {outputs} ps add up to "
-                f"{inputs + outputs:.1f} ps, less than the period {period} ps"]
-    return []
+def check_budgets(sdc, table, design=None):
+    # Every port must carry the maximum delay that the defaults of half the period and the
+    # rows of the table give it, and the two budgets of every row must cover the period.
+    # write_sdc rounds to four decimals.
+    sdc_design, period, delays = read_port_delays(sdc)
+    rows = read_budget_table(table)
+    failures = []
+    if design is not None and design != sdc_design:
+        failures.append(f"{sdc.name} is written for {sdc_design}, not {design}")
+
+    # the last row of a port wins, as in the SDC
+    wanted = {"input": {}, "output": {}}
+    for driver, driver_port, receiver, receiver_port, share in rows:
+        wanted["input"][(receiver, receiver_port)] = share * period
+        if "/" not in driver_port:
+            wanted["output"][(driver, driver_port)] = (1 - share) * period
+
+    for driver, driver_port, receiver, receiver_port, share in rows:
+        name = f"{driver} {driver_port} to {receiver} {receiver_port}"
+        if not 0 < share < 1:
+            failures.append(f"budget row {name} gives the driver {share} of the period")
+            continue
+        # a block pin is timed whole in its parent, so the driver keeps the rest
+        output = wanted["output"].get((driver, driver_port), (1 - share) * period)
+        total = output + wanted["input"][(receiver, receiver_port)]
+        if total < period - 5e-3:
+            failures.append(f"budget row {name} adds up to {total:.1f} ps, less than the "
+                            f"period {period} ps")
+        if receiver == sdc_design and not any(port_name(bit) == receiver_port
+                                              for bit in delays["input"]):
+            failures.append(f"budget row {name}: {sdc_design} has no input {receiver_port}")
+        if driver == sdc_design and "/" not in driver_port and not any(
+                port_name(bit) == driver_port for bit in delays["output"]):
+            failures.append(f"budget row {name}: {sdc_design} has no output {driver_port}")
+
+    summary = {"input": {}, "output": {}}
+    wrong = {}
+    for kind in ("input", "output"):
+        for bit, values in sorted(delays[kind].items()):
+            port = port_name(bit)
+            want = wanted[kind].get((sdc_design, port), period / 2)
+            if not values:
+                wrong.setdefault((kind, port, want), set()).add("none")
+            for value in values:
+                if abs(value - want) > 5e-3:
+                    wrong.setdefault((kind, port, want), set()).add(f"{value}")
+                summary[kind].setdefault(value, set()).add(port)
+    for (kind, port, want), values in sorted(wrong.items()):
+        if "none" in values:
+            failures.append(f"a bit of {port} has a minimum {kind} delay but no maximum")
+            values.discard("none")
+        if values:
+            failures.append(f"maximum {kind} delay of {port} is {', '.join(sorted(values))} "
+                            f"ps, not {want:.1f} ps")
+    return {"design": sdc_design, "period": period, "delays": summary}, failures
+
+
+def budget_lines(budgets):
+    lines = []
+    for kind in ("input", "output"):
+        for value, ports in sorted(budgets["delays"][kind].items(), reverse=True):
+            listed = ", ".join(sorted(ports)) if len(ports) <= 4 else f"{len(ports)} ports"
+            lines.append(f"maximum {kind} delay {value:.1f} ps: {listed}")
+    return lines
 
 
 def route_drc_count(path):
@@ -229,9 +315,9 @@ def check(work, design):
     flow_hold = flow_count(finish, "hold violation count", finish_path)
 
     fields, slack = read_corners(work / "pnr_corners.txt")
-    budgets = port_budgets(work / "results/asap7" / design / "base" / "6_final.sdc")
+    budgets, failures = check_budgets(work / "results/asap7" / design / "base" / "6_final.sdc",
+                                      BUDGET_TABLE, design)
 
-    failures = budget_failures(budgets)
     if fields["design"] != design:
         failures.append(f"corner report is for {fields['design']}")
     if not fields["parasitics"].startswith("extracted"):
@@ -281,8 +367,8 @@ def print_unit(design, figures, failures):
     print(f"{'utilization (%)':36s} {100 * figures['utilization']:.1f}")
     print(f"{'signal nets, unrouted':36s} {fields['signal_nets']}, {fields['unrouted_nets']}")
     print(f"{'router DRC violations':36s} {figures['drc']}")
-    print(f"{'port delays in, out, period (ps)':36s} "
-          + ", ".join(f"{value:.1f}" for value in figures["budgets"]))
+    for line in budget_lines(figures["budgets"]):
+        print(line)
     for corner in CORNERS:
         for check_type in ("setup", "hold"):
             value, failing = figures["slack"][(check_type, corner)]
@@ -337,19 +423,21 @@ def main():
     parser.add_argument("--table", type=Path, help="build folder, one row for each unit laid out")
     parser.add_argument("--budget-only", type=Path, metavar="SDC",
                         help="check only the port delays of one SDC written by the flow")
+    parser.add_argument("--budgets", type=Path, default=BUDGET_TABLE,
+                        help="budget table for --budget-only")
     args = parser.parse_args()
 
     if args.table is not None:
         return print_table(args.table)
     if args.budget_only is not None:
         try:
-            budgets = port_budgets(args.budget_only)
+            budgets, failures = check_budgets(args.budget_only, args.budgets)
         except (ReportError, ValueError) as err:
             print(f"FAIL: {err}")
             return 1
-        failures = budget_failures(budgets)
-        print(f"port delays in, out, period (ps) "
-              + ", ".join(f"{value:.1f}" for value in budgets))
+        print(f"{budgets['design']} port delays at a period of {budgets['period']:.1f} ps")
+        for line in budget_lines(budgets):
+            print(line)
         for failure in failures:
             print(f"FAIL: {failure}")
         print("FAIL" if failures else "PASS")

@@ -148,11 +148,15 @@ a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
 `syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
 detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
 agree), and setup and hold slack are not negative at the slow (WC) and fast
-(BC) corners with extracted parasitics. It also refuses a unit whose smallest
-maximum input delay and smallest maximum output delay in the final SDC of the
-flow (`6_final.sdc`) add up to less than the clock period, because a path
-between two units laid out apart is then not timed over its whole length. A
-missing report or line fails it. A
+(BC) corners with extracted parasitics. A path between two units laid out
+apart is timed in two parts, so the output delay of the driver and the input
+delay of the receiver must add up to the clock period. Every port gets half the
+period, except the connections listed in `syn/budgets.tcl`, whose driver is a
+flop directly at its port and keeps a share of 0.2 of the period. The check
+refuses a unit when a port's maximum delay in the final SDC of the flow
+(`6_final.sdc`) differs from what the defaults and the table give it, when a
+row of the table names a port that the unit lacks, or when the two budgets of a
+row add up to less than the period. A missing report or line fails it. A
 unit past 40,000 cells is laid out at a reduced size, which reads a copy of
 `rtl/ht_pkg.sv` in the unit's build folder (`build/syn_<unit>_<size>`).
 `PNR_SIZE=reduced` sets PE 16 and NMAX 256, and `PNR_SIZE=small` sets PE 8 and
