@@ -387,8 +387,8 @@ than the RTL, and the gates now hold 73,361 flops.
      - 8,706
      - 6,220
 
-The 11,029 flops that sit behind no gate (the 84,390 flops of the enable
-fraction less the 73,361 behind gates) add about 97,700 thousand flop-edges in
+The 11,031 flops that sit behind no gate (the 84,392 flops of ``make synth``
+less the 73,361 behind gates) add about 97,700 thousand flop-edges in
 the same job, eleven times the gated total. In the elaboration of ``make elab`` the largest ungated
 groups are the read master of ``ht_bus`` (1,196 flops), the CCE cache (883),
 the retirement (823) and candidate order (749) of this unit, the pointer table

@@ -1,10 +1,7 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design in make synth (84,308, of them 72,040 behind the gates, 80 fewer than
-  // the FLOPS values of that rtl, whose two header gates still counted the unread rerun fields), and
-  // the ungated flops added after that run and counted from the rtl: the 16 hard decisions sent to
-  // the sorter and the 66 of the fork register of the sc path
-  localparam longint SYNTH_FLOPS = 84_390;
+  // flops of the full design in make synth, 73,361 of them behind the gates
+  localparam longint SYNTH_FLOPS = 84_392;
 
   // sums over every clock gate
   longint gated_flops;
