@@ -213,6 +213,33 @@ rest at 30%, and the die grows further only for the port bits.
 `make -C syn stage TOP=<unit> STAGE=<stage>` runs the flow up to one of its
 stages, such as `3_3_place_gp`.
 
+Each unit synthesized alone with the present constraints and RTL gives the
+slack below at the slow corner before placement (`make synth TOP=<unit>`, with
+`PNR_SIZE` at the size of the layout table and `FLAT=1` for `ht_sclnode`). Every
+run kept as many flops behind each clock gate as its `FLOPS` value. A path from
+an input straight to an output is counted under both inputs and outputs.
+
+| Unit | Size | Cells | Register to register | From inputs | To outputs | Failing endpoints |
+|---|---|---|---|---|---|---|
+| `ht_bus` | full | 28,506 | +866.8 ps | +470.6 ps | +484.7 ps | 0 |
+| `ht_search` | full | 36,477 | +890.6 ps | +348.0 ps | +299.7 ps | 0 |
+| `ht_ccecache` | full | 8,905 | +1,046.8 ps | +607.5 ps | +508.4 ps | 0 |
+| `ht_ratercv` | small | 38,217 | +975.3 ps | +358.0 ps | +458.4 ps | 0 |
+| `ht_frozen` | small | 28,136 | +1,002.7 ps | +16.3 ps | +16.3 ps | 0 |
+| `ht_pmsort` | full | 12,872 | +762.2 ps | +114.9 ps | +248.4 ps | 0 |
+| `ht_crcsel` | full | 39,045 | +730.4 ps | +276.7 ps | +248.5 ps | 0 |
+| `ht_scllane` | reduced | 21,284 | +769.6 ps | +19.4 ps | +17.6 ps | 0 |
+| `ht_sclpay` | full | 31,156 | +1,328.2 ps | +210.6 ps | +210.6 ps | 0 |
+| `ht_sclrank` | full | 4,517 | +1,153.4 ps | +616.2 ps | +19.1 ps | 0 |
+| `ht_sclseq` | reduced | 4,318 | +1,159.6 ps | +196.2 ps | +196.2 ps | 0 |
+| `ht_sclline` | full | 3,969 | +661.0 ps | −143.7 ps | −143.7 ps | 6 |
+| `ht_sclnode` | full, flat | 55,913 | +400.0 ps | −327.6 ps | +735.0 ps | 225 |
+
+Only the `ht_sclseq` and `ht_sclrank` rows of the layout table below ran on the
+present RTL and constraints. Every other row ran with the earlier budgets of 0.3
+of the period outside each port, which the check now refuses, and is the latest
+layout of its unit.
+
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
 `PNR_SIZE=reduced` where the size says so) for the others. The utilization is
@@ -227,11 +254,11 @@ that of the placed core. Each layout ran beside at most one other layout with
 | `ht_search` | full | 39,219 | 5,728 / 1,405 µm² | 32% | +168.9 / +577.6 ps | +92.9 / +40.5 ps | 9,347, 1,151, 649, 6, 0 | passed | `make pnr PNR_TOP=ht_search` |
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (39,045 cells at synthesis on the present RTL) | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | small (PE 8, NMAX 128) | 26,302 (47,950 at full size on the present RTL) | 3,759 µm² / none | 32% | +286.0 / +456.3 ps | +98.5 / +49.2 ps | 7,354, 1,080, 735, 18, 1, 1, 0 | passed, on the RTL before the reset of its control state and the move of its node classifier into `ht_frozen_class` | `make pnr PNR_TOP=ht_frozen PNR_SIZE=small` |
-| `ht_ratercv` | small (PE 8, NMAX 128) | 39,607 (60,708 reduced) before the finer clock gates, 86,130 at full size on the present RTL | 4,492 µm² / none | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
+| `ht_ratercv` | small (PE 8, NMAX 128) | 38,217 before placement (60,708 reduced before the finer clock gates) | 4,386 µm² / none before placement | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
 | `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was stopped in detailed routing before it ended | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 before placement | | | | | 26,935 at 80% of the first pass | the first run as a block (M2 to M5) was stopped by the kernel for lack of memory in detailed routing at 12.0 GB, while other builds shared the machine, so it is no finished run | `make pnr PNR_TOP=ht_sclpay` |
-| `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 4,313 | 547 µm² / none | 31% | +45.4 / +666.0 ps | +117.3 / +57.6 ps | 1,696, 339, 227, 6, 0 | passed as a block (M2 to M5), first run 4,310 cells with routing up to M7 | `make pnr PNR_TOP=ht_sclrank` |
-| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,244 | 522 µm² / none | 31% | +276.3 / +506.2 ps | +107.2 / +52.2 ps | 1,195, 131, 85, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
+| `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 5,060 | 624 µm² / none | 34.7% | −166.9 / +384.1 ps | +110.7 / +54.4 ps | 1,697, 303, 327, 18, 3, 0 | failed on the present constraints, at WC on 91 endpoints, worst `o_mag[29]` at 1,036 ps against the 869.5 ps that half the period leaves; the run before, with 0.3 of the period outside each port, passed at +45.4 / +666.0 ps setup on 4,313 cells | `make pnr PNR_TOP=ht_sclrank` |
+| `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,252 | 522 µm² / none | 31.1% | +51.0 / +332.0 ps | +102.8 / +49.8 ps | 1,169, 127, 79, 3, 3, 0 | passed on the present constraints as a block (M2 to M5), with `i_n_log` at 0.2 of the period from `syn/budgets.tcl`, in 22 minutes with 3 threads beside the `ht_sclrank` run | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
 | `ht_sclline` | full | 4,005 | 501 µm² / none | 32% | +278.4 / +640.7 ps | +98.5 / +49.8 ps | 616, 39, 24, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclline` |
 | `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,341 / 16,180 µm² before placement | 57.9% with the blocks, 183 µm die | −43.2 ps WC after global placement, before timing repair | | | synthesis, floorplan, macro placement, power grid, pin placement and global placement passed on the block-sized die (overflow 0.0995); not run further | `make -C syn stage TOP=ht_sclnode STAGE=3_3_place_gp` |
 | `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (263,546 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
@@ -306,18 +333,17 @@ build (`default.*`) and on the build without cache and adaptive list
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.6%, every cover point hit | `make coverage` |
 | formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 68 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 94 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
-| cells, full design before placement | | 806,293 | `make synth` |
-| flip-flops / clock gates / flops behind the gates | | 84,308 / 237 / 72,040; every gate equal to its `FLOPS` value but the two job-header gates, which declared 433 flops each where synthesis kept 393 (the list-8 rerun fields are never read), so the `FLOPS` of that RTL sum to 72,120; the header gates now declare 393 | `make synth` |
-| cell area / macro area | | 101,690 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs | no negative slack | +444 / +855 / +835 ps, no failing endpoint | `make synth` |
-| worst setup slack of the units synthesized alone after the sibling order, the finer clock gates and the reset of their control state, register to register / from inputs / to outputs: `ht_pmsort` (12,872 cells), `ht_crcsel` (39,045), `ht_frozen` (47,950), `ht_ratercv` (86,130), `ht_search` (36,477), `ht_sclnode` (55,913), `ht_scllane` (60,362), `ht_sclpay` (31,156) | no negative slack, flops behind every gate equal to its `FLOPS` value | +762 / +463 / +1,109 ps; +730 / +337 / +1,109 ps; +973 / +186 / +186 ps; +972 / +629 / +831 ps; +891 / +522 / +522 ps; +400 / +20 / +1,083 ps; +781 / +382 / +394 ps; +1,328 / +385 / +385 ps; no failing endpoint, every gate equal | `make synth TOP=...` |
-| worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
+| cells, full design before placement | | 794,518 | `make synth` |
+| flip-flops / clock gates / flops behind the gates | | 84,392 / 308 / 73,361; every gate equal to its `FLOPS` value | `make synth` |
+| cell area / macro area | | 100,758 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs (half the period outside each port) | no negative slack | +468.0 / +500.6 / +497.0 ps, no failing endpoint | `make synth` |
+| worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs, with the earlier port budgets of 0.3 of the period outside each port | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
-| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (13 s of simulation) | `make gates-top` |
-| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (86 s of simulation) | `make gates-top` |
+| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
+| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles), on the netlist of `make synth TOP=ht_bus` (28,383 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
-| power of the full design before placement over the 36-candidate job (8,858 cycles), slow / fast corner | reported, not targeted | 21.26 / 29.38 mW | `make power` |
-| energy of that job, slow / fast corner | reported, not targeted | 327.5 / 452.5 nJ | `make power` |
+| power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
+| energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
 
 The layout figures of `make pnr` are in the table of the Layout section.
 
@@ -329,22 +355,15 @@ which replays every candidate word on check-point traces of the model taken
 with open lines.
 
 The full-design figures of `make synth`, `make gates-top` and `make power` come
-from the RTL after the metric-line change and the split of `ht_sclcore`, but
-before the sibling order of `ht_pmsort`, the finer clock gates and the fork
-register of `ht_sclpath`. Those changes add 82 ungated flops (the 16 hard
-decisions sent to the sorter and the 66 of the fork register, counted from the
-RTL) and 71 clock gates, and the units they change were synthesized alone
-afterwards (rows above). The enable fraction counts 84,390 flops, the 84,308 of
-`make synth` and those 82. A full synthesis took 84 minutes here at 3.8 GB,
-`make gates-top` 37 minutes at 11.1 GB and `make power` 11 minutes at 3.8 GB.
+from the present RTL. A full synthesis took 57 minutes here at 3.7 GB,
+`make gates-top` 31 minutes at 11.1 GB and `make power` 18 minutes at 3.8 GB.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The
 activity is a SAIF of the RTL simulation from the doorbell to the end of the
 job, mapped onto the netlist by register name. It sets the clock pins of all
-84,308 flops and the outputs of 84,259 of them, and OpenSTA propagates the
-rest. Under the synthesized RTL 17.06% of the flops are clocked in a mean cycle
-of that job, so the figures do not yet show the finer clock gates.
+84,392 flops and the outputs of 84,343 of them, and OpenSTA propagates the
+rest. In a mean cycle of that job 14.19% of the flops are clocked.
 
 ## Known issues
 
@@ -355,15 +374,18 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36_level1`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| `make pnr` has passed `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_frozen` (small), `ht_sclseq`, `ht_sclline` and `ht_sclrank` only, some of them on RTL that has changed since (below), and the requirements ask for every unit in a release | a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here and at most two run at once within the machine's memory; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
-| The `ht_bus` layout ran on the RTL before the change of `STATUS[4]` timing and of ring-register writes with no strobe in `ht_bus_queue` and `ht_bus_regs`, and before the reset of the ring-room, address-issue and burst-limit state and the register files of the write master (about 200 more cells at synthesis) | it has not been run again since; `make gates` passes on the netlist of the present RTL, and the changes are checked by `status_wait`, `status_start`, `ring_strobes`, the `regs`, `rdm`, `wrm` and `order` proofs and the top-level tests |
-| The `ht_crcsel` layout ran on the RTL before the clock gates of its batch stages, and the `ht_crcsel`, `ht_search` and `ht_frozen` layouts before the reset of their control state | not run again since; `ht_crcsel`, `ht_frozen` and `ht_search` were synthesized alone on the present RTL and meet the clock with every gate equal to its `FLOPS` value (Measured results) |
+| On the present RTL and constraints `make pnr` has passed `ht_sclseq` (reduced) only, and `ht_sclrank` misses setup (below); `ht_bus`, `ht_search`, `ht_crcsel`, `ht_pmsort`, `ht_ccecache`, `ht_frozen` (small) and `ht_sclline` passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, several of them also on RTL that has changed since (the `o_irq` flop and the `STATUS[4]` timing of the bus registers, the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here, with at most two at once within the machine's memory and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
+| `ht_sclrank` misses setup at the slow corner by 166.9 ps on 91 endpoints in its first layout on the present constraints, worst `o_mag[29]`, which leaves the block 1,036 ps after the clock against the 869.5 ps that half the period allows | `o_mag` comes 13 cells after its flop and goes into the logic of its parent `ht_sclnode`, which times the whole path through the block's model; a split of this boundary from the parent's timing, or a register on `o_mag`, has not been made, and no second run has been made |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full, and `ht_sclnode` misses the clock after global placement by 43.2 ps on its 183 µm block-sized die (131.4 ps on the earlier 252 µm die), from `o_mag` of an `ht_sclrank` block, which the block's timing model puts about 1,070 ps after the clock | timing repair and routing have not run on the parent; `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
-| `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 39,607 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 393 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
+| `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 38,217 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 1,783 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The duplicate check of `ht_search_ret` reads the reorder store once for every earlier found record of the job whose RNTI index, A, CCE overlap and 24-bit payload signature match, lowest first, until a payload matches in full, so it is a loop that searches a RAM | it takes one read unless two different payloads share a signature (`dup_signature`), and at most 47 reads or 193 cycles a record, inside the retirement bound; an exact check in a fixed number of cycles needs every found payload in flops, about 3,500 more flops and 20,000 more cells in `ht_search`, and any shorter signature lets different payloads collide |
-| The input paths of the SC core from `i_upd_parent` keep little margin at synthesis: +38 ps at the reduced size and +20 ps at the small size in the flattened core, and +20 ps from the inputs of `ht_sclnode` alone | a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
+| The input paths of the SC core from `i_upd_parent` kept little margin at synthesis with the earlier port budgets of 0.3 of the period: +38 ps at the reduced size and +20 ps at the small size in the flattened core | the flattened core has not been synthesized with the present constraints, where `i_upd_parent` arrives at 0.2 of the period; a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
 | Some registers that are always loaded before they are read are not reset: the request and check registers of `ht_bus_queue` (`check_*_r`, `req_*_r`, `merged_r`, `rsv_sum_r`, `hdr_r`), the write and read registers of `ht_bus_regs` (`wr_value_r`, `rd_*_r`, `awaddr_r`, `wstrb_r`) and `wlast_r` and `beat_addr_r` of `ht_bus_wrm`, and small tables stay in flops outside a wrapper (the descriptor FIFO of `ht_bus_rdm`, the burst table of `ht_bus_wrm`, the per-slot tables of `ht_bus_queue`) | every one is written before its first read after reset, which the top-level tests and the `regs`, `rdm`, `wrm` and `order` proofs check; the record and statistics queues of the write master are behind `ht_regfile` |
-| The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start and the recovery and table build after the last chunk are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
-| The full-design figures of `make synth`, `make gates-top` and `make power` come from the RTL before the sibling order of `ht_pmsort`, the finer clock gates, the fork register of `ht_sclpath` and the reset of control state, so the power does not show those gates | the changes came after the full synthesis of this RTL was started; a full synthesis takes about 84 minutes here and `make gates-top` about 37 minutes at 11 GB, which cannot run beside a layout; the changed units were synthesized alone after the change and meet the clock with the flops behind every gate equal to its `FLOPS` value, and the enable fraction adds the 82 ungated flops of the hard decisions and the fork register to the count of `make synth`; the header gates of `ht_search_order`, which declared 433 flops each in that RTL where synthesis kept 393, declare 393 now, and `make synth TOP=ht_search` on the present RTL found 393 each |
+| The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start, the recovery and table build after the last chunk and the shares of a bus-error candidate are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
+| `ht_sclline` and the flattened `ht_sclnode` miss the clock at synthesis with the present port budgets: −143.7 ps from `i_enable` to `o_stop` and −83.0 ps from `i_mag` in `ht_sclline`, −327.6 ps from `i_load` in `ht_sclnode` (unit table of the Layout section) | their inputs come from logic in `ht_sclcore` (the pass state, the check magnitude mux and the load handshake), so they keep half the period, and the pass state reaches `ht_sclnode` through `o_stop` of `ht_sclline`, one path across three units; a budget from the full-design timing of these boundaries, or a register at one of them, has not been made |
+| Before placement `ht_frozen` (small) keeps +16.3 ps from `i_rd_bank` to `o_crc_init`, `ht_scllane` (reduced) +19.4 / +17.6 ps from inputs / to outputs and `ht_sclrank` +19.1 ps to `o_mag` | margins this thin may go negative in layout; the layouts of these units on the present constraints have not been run |
+| The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
+| `reset_one_cycle` holds the reset on the candidate stream of `ht_search_order` and the load, recovery and table-build streams of `ht_search_seq`; the record stream of `ht_search_ret` and the pass stream of `ht_search_seq` are never held in its job, and the load stream is not held in the base build, so those rounds fall back to the candidate stream | holding the record stream needs write backpressure or a longer job; the rounds start at offsets from the doorbell taken from a probe of the present RTL, and a timing change may move them all onto the fallback, where the test still passes with less reach |
+| `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
