@@ -38,7 +38,7 @@ SMALL_TABLES := $(BUILD)/vectors/tables_small.txt
 SMALL_BUILDS := $(foreach u,$(SMALL_UNITS),$(BUILD)/unit_$(u)_small/Vtb)
 
 .PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr pnr-table \
-	gates gates-top gates-top-tools power gate-use bler crosscheck clean
+	gates gates-top gates-top-tools xcheck xcheck-tools power gate-use bler crosscheck clean
 
 all: lint elab test
 
@@ -152,7 +152,8 @@ $(COV)/sim/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
 
 # every simulation build, so that CI can compile them all before any stage runs its tests
 builds: $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) \
-	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(SMALL_BUILDS) $(COV)/sim/Vht_tb
+	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(SMALL_BUILDS) $(COV)/sim/Vht_tb \
+	$(BUILD)/xcheck/tap/Vht_tb
 
 coverage: vectors $(COV)/sim/Vht_tb
 	@rm -rf $(COV)/data $(COV)/annotated && mkdir -p $(COV)/data
@@ -307,6 +308,73 @@ gates-top: vectors $(GATES_TOP_DIR)/sim/Vht_tb | gates-top-tools
 	  echo "gates-top reset FAIL, see $$log"; status=1; \
 	fi; \
 	exit $$status
+
+# 4-state check: the ht_top ports of one top-level test, recorded from the rtl in Verilator and
+# replayed in Icarus on a generic yosys netlist of the default build that starts from X. No pass
+# may turn an x into a constant, so opt keeps don't-care bits and memory runs with -memx, which
+# also skips memory_dff, because that pass drops the x of a table read out of range. dffunmap
+# turns enables into multiplexers, because a flop of write_verilog holds its value on an unknown
+# enable. Icarus looks up each signal of procedural code by a linear search of its scope, so the
+# flops become instances of ht_xcheck_dff; inline, the flat netlist took 5 minutes to compile.
+XCHECK_TEST ?= smoke
+XCHECK_DIR := $(BUILD)/xcheck
+XCHECK_TAP := $(XCHECK_DIR)/$(XCHECK_TEST).tap
+XCHECK_NETLIST := $(XCHECK_DIR)/ht_top_generic.v
+XCHECK_MODELS := dv/gates/ht_xcheck_dff.v dv/gates/openroad_clkgate.v dv/gates/fakeram7_256x32.v \
+	dv/gates/fakeram_256x128.v
+XCHECK_SIMLIB = $(shell yosys-config --datdir 2> /dev/null)/simlib.v
+XCHECK_TIMEOUT ?= 600
+
+xcheck-tools:
+	@for tool in yosys yosys-config $(VERILATOR) iverilog vvp timeout; do \
+	  command -v $$tool > /dev/null || { echo "XCHECK FAIL: $$tool not found"; exit 1; }; \
+	done
+	@test -f $(XCHECK_SIMLIB) || { echo "XCHECK FAIL: no yosys simlib.v"; exit 1; }
+
+$(XCHECK_DIR)/tap/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/gates/ht_top_tap.sv | xcheck-tools
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(PARAMS_default) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) \
+	  dv/gates/ht_top_tap.sv --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; echo "XCHECK FAIL: verilator build"; exit 1; }
+
+# every record of the recorded run is checked against the reference model
+$(XCHECK_TAP): $(XCHECK_DIR)/tap/Vht_tb $(VECTORS)
+	@args=$$(awk '$$1 == "$(XCHECK_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
+	test -n "$$(awk '$$1 == "$(XCHECK_TEST)"' dv/tests/testlist.txt)" \
+	  || { echo "XCHECK FAIL: $(XCHECK_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
+	$(XCHECK_DIR)/tap/Vht_tb +TEST=$(XCHECK_TEST) $$args +TAP=$@.tmp \
+	  +verilator+rand+reset+2 +verilator+seed+7 > $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log 2>&1; \
+	grep -q "^TEST $(XCHECK_TEST) PASS" $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log \
+	  || { tail -20 $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log; echo "XCHECK FAIL: rtl run"; exit 1; }
+	mv $@.tmp $@
+
+$(XCHECK_NETLIST): $(RTL) syn/stubs.sv | xcheck-tools
+	@mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -l $(@D)/yosys.log -p "read_slang -D SYNTHESIS --top ht_top \
+	  -G CACHE_EN=1 -G ADAPTIVE_EN=1 $(RTL) syn/stubs.sv; hierarchy -check -top ht_top; proc; \
+	  flatten; opt -keepdc -nodffe -nosdff; memory -memx -nomap; memory_map -keepdc; \
+	  opt -keepdc -nodffe -nosdff; pmuxtree; dffunmap; opt_clean; stat; \
+	  rename -wire -suffix _reg t:\$$dff; chtype -map \$$dff ht_xcheck_dff; \
+	  write_verilog -noattr $@.tmp" > /dev/null \
+	  || { tail -20 $(@D)/yosys.log; echo "XCHECK FAIL: yosys netlist"; exit 1; }
+	mv $@.tmp $@
+
+$(XCHECK_DIR)/sim: $(XCHECK_NETLIST) $(XCHECK_MODELS) dv/gates/ht_top_xcheck_tb.sv \
+	dv/gates/ht_gates_ports.vh | xcheck-tools
+	iverilog -g2012 -I dv/gates -s ht_top_xcheck_tb -o $@.tmp dv/gates/ht_top_xcheck_tb.sv \
+	  $(XCHECK_MODELS) $(XCHECK_NETLIST) $(XCHECK_SIMLIB) > $(XCHECK_DIR)/iverilog.log 2>&1 \
+	  || { tail -20 $(XCHECK_DIR)/iverilog.log; echo "XCHECK FAIL: iverilog"; exit 1; }
+	mv $@.tmp $@
+
+xcheck: $(XCHECK_TAP) $(XCHECK_DIR)/sim
+	@log=$(XCHECK_DIR)/$(XCHECK_TEST).log; \
+	timeout $(XCHECK_TIMEOUT) vvp -n $(XCHECK_DIR)/sim +TRACE=$(XCHECK_TAP) > $$log 2>&1; \
+	code=$$?; \
+	grep -m 10 "enable of" $$log; \
+	grep "^cycle" $$log | grep -v "enable of" | head -n 10; \
+	grep "^XCHECK" $$log || tail -n 20 $$log; \
+	if [ $$code -eq 124 ]; then echo "XCHECK FAIL: vvp timed out after $(XCHECK_TIMEOUT) s"; exit 1; fi; \
+	grep -q "^XCHECK PASS" $$log || { echo "XCHECK FAIL: see $$log"; exit 1; }
 
 # power of the whole netlist of make synth with the toggle counts of one top-level test, dumped
 # from the rtl between its first doorbell and the end of that job

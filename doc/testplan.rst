@@ -829,6 +829,17 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
      - Six random jobs a test (163 to 216 candidates), each drawn on its own
        seed, with random memory, host and reader timing as for the random
        tests.
+   * - ``make xcheck`` (default build only)
+     - ``smoke`` (``XCHECK_TEST``)
+     - The ports of ``ht_top`` in every cycle of the test are recorded from
+       the RTL and replayed in Icarus on a generic Yosys netlist of the block
+       in which no flop, latch or memory word is set. From the first edge in
+       reset every valid, ready, ``o_irq`` and clock-gate enable must be known.
+       The valids, readies and ``o_irq`` must be low while reset is held and
+       equal to the RTL after it, and every other output must be known and
+       equal to the RTL while its valid is high. The netlist keeps the X of a
+       read outside a constant table, which Verilator, having two states,
+       turns into a value.
 
 Port rule tests
 ---------------
