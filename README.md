@@ -97,12 +97,12 @@ are parameters of the package `rtl/ht_pkg.sv`. The file list is `rtl/ht.f`.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
-eqy, Icarus Verilog for the gate-level run, Python 3 with
+eqy, Icarus Verilog for the gate-level runs and the X check, Python 3 with
 `dv/vectors/requirements.txt`, and the OpenROAD flow in `$FLOW_HOME` for
 synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
-elab and formal running beside the builds, and then runs test, coverage and
-mutants side by side. Each stage writes its log to `build/ci`, and the logs are
+elab and formal running beside the builds, and then runs test, coverage,
+mutants and the X check side by side. Each stage writes its log to `build/ci`, and the logs are
 printed at the end. The last run on a clean clone with an empty `HOME`, held to
 5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout, took
 1,965 seconds. The longest stage is the mutants, three of which hang their
@@ -342,6 +342,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
+| generic Yosys netlist of the default build, `smoke` (N 128, 256 and 512) replayed in Icarus from X, 2,848 cycles | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met | `make xcheck` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles), on the netlist of `make synth TOP=ht_bus` (28,383 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
@@ -390,3 +391,4 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
 | `reset_one_cycle` holds the reset on the candidate stream of `ht_search_order` and the load, recovery and table-build streams of `ht_search_seq`; the record stream of `ht_search_ret` and the pass stream of `ht_search_seq` are never held in its job, and the load stream is not held in the base build, so those rounds fall back to the candidate stream | holding the record stream needs write backpressure or a longer job; the rounds start at offsets from the doorbell taken from a probe of the present RTL, and a timing change may move them all onto the fallback, where the test still passes with less reach |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
+| `make xcheck` replays one test of the default build only, and in it some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in `smoke` or in 13 other tests replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `both_errors`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); the base build and the other tests are not replayed, to keep the CI stage near 4 minutes |
