@@ -199,7 +199,7 @@ def test_header_matches_interface(doc, tmp_path):
     status = doc["regs"]["STATUS"]["fields"]
     hi, lo = field(status, "jobs queued or running")
     check("HT_STATUS_JOBS_MASK", "HT_STATUS_JOBS_MASK", mask(hi, lo), "STATUS job count")
-    check("HT_STATUS_RUNNING", "HT_STATUS_RUNNING", mask(*field(status, "is running")), "STATUS running")
+    check("HT_STATUS_RUNNING", "HT_STATUS_RUNNING", mask(*field(status, "has started and is not done")), "STATUS running")
     check(
         "HT_STATUS_RING_WAIT",
         "HT_STATUS_RING_WAIT",
