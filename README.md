@@ -103,9 +103,13 @@ synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage,
 mutants and the X check side by side. Each stage writes its log to `build/ci`, and the logs are
-printed at the end. The last run on a clean clone with an empty `HOME`, held to
-5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout, took
-1,965 seconds. The longest stage is the mutants, three of which hang their
+printed at the end. The last full run on a clean clone with an empty `HOME`,
+held to 5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout,
+took 3,164 seconds. Its lint, elab, formal, coverage, mutants and X check passed,
+and its test stage stopped at the register-header test, which still looked for
+the earlier wording of `STATUS[3]`. After that test was fixed, `make test` alone
+on the same clone passed (88 pytest cases, 207 simulation tests and the 2 listed
+known issues). The longest stage is the mutants, three of which hang their
 test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
