@@ -2,13 +2,14 @@ Houting-SCL formal checks
 =========================
 
 ``make formal`` runs SymbiYosys on the bus ports, on the record path, on the
-progress of the bus masters and of decoding, and checks the netlists of the bus masters and the
-register slave for combinational paths. Each proof has its own harness in
-``formal/``, which drives the inputs of the units under proof, states the
-environment as assumptions and checks the properties as immediate assertions
-with registered copies of the previous cycle. The harnesses of one bus master
-take its instance, its memory model and the lemmas that tie their counters to
-the master's pointers from one include file (``fv_rdm_env.svh`` for the read
+progress of the bus masters and of decoding, on the ranking of a node decoder
+lane, and checks the netlists of the bus masters and the register slave for
+combinational paths. Each proof has its own harness in ``formal/``, which
+drives the inputs of the units under proof, states the environment as
+assumptions and checks the properties as immediate assertions with registered
+copies of the previous cycle. The harnesses of one bus master take its
+instance, its memory model and the lemmas that tie their counters to the
+master's pointers from one include file (``fv_rdm_env.svh`` for the read
 master, ``fv_wrm_env.svh`` for the write master), so that a lemma proved in one
 harness is stated the same way where another assumes it. Every property also
 exists as a concurrent assertion at the end of the RTL module it concerns, or
@@ -318,22 +319,42 @@ Checks
      - prove, k-induction
      - 1
      - pass, given ``decode64.step`` and ``decode64.info``
+   * - ``rank.order``
+     - ``ht_sclrank``
+     - full
+     - bmc
+     - 3
+     - pass
+   * - ``rank.hold``
+     - ``ht_sclrank``
+     - full
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``rank.reach``
+     - ``ht_sclrank``
+     - full
+     - cover
+     - 8
+     - pass
 
-``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``,
-the read-master lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``,
-``rdm.owed`` and ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``,
-``candidate.base``, ``decode.step`` and ``decode64.step`` are proved for every
+``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``, the read-master
+lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed`` and
+``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base``,
+``decode.step``, ``decode64.step`` and ``rank.hold`` are proved for every
 trace. ``rdm`` is proved for every trace given the read-master lemmas, and
 ``order.gate`` given the write-master lemmas that ``wrm`` proves.
 ``decode.info`` and ``decode64.info`` are proved for every trace given the
 lemmas of the step check of their size, and ``decode.pass`` and
 ``decode64.pass`` given the lemmas of both. The record order is proved for
 every trace by the ``order`` checks of the table above, as described under
-Records. No check is bounded. Every check has a limit of 240 seconds, except ``wrm.record`` and
-the other write-master bound checks (480) and ``decode.pass``,
-``decode.reach`` and ``decode64.pass`` (600).
-Those three have taken up to two minutes alone and more than four beside the
-simulation builds of CI, so they have the longer limit and start first.
+Records. ``rank.order`` is the only bounded check, and its three cycles from
+any state of ``ht_sclrank`` cover every node, as described under Node ranking.
+Every check has a limit of 240 seconds, except ``wrm.record`` and the other
+write-master bound checks (480) and ``decode.pass``, ``decode.reach``,
+``decode64.pass`` and ``rank.order`` (600). The three decode checks have taken
+up to two minutes alone and more than four beside the simulation builds of CI,
+so they have the longer limit and start first, together with ``rank.order``.
 
 Structure
 ---------
@@ -941,3 +962,65 @@ limit, and every job of the tests that set up the memory for the job bound,
 ``bound48`` among them, is held to the job bound of *Houting-SCL interface*
 computed from its own candidates. The bound of ``retire`` also runs as an
 assertion in ``ht_search_ret``, so every simulated record is held to it.
+
+Node ranking
+------------
+
+``formal/fv_rank.sv`` holds ``ht_sclrank`` at full size (16 positions, the 8
+least reliable reported, 7-bit magnitudes) and sees only its ports, so the
+checks hold for any body with the same port timing. A compare comes only in
+the cycle after a load, a load never follows a load directly, a load need not
+be followed by a compare, and ``i_size`` is at most 16. Every other input is
+free in every cycle. The clock runs in every cycle, not only in those that
+``u_rank_gate`` of ``ht_sclnode`` enables, so the idle cycles between nodes are
+covered too.
+
+The reference model replaces the magnitude at or past ``i_size``, and every
+magnitude when ``i_lane_on`` is low, by the largest one. It gives each position
+the number of positions that precede it, where a position is preceded by every
+position of smaller magnitude and by every lower position of equal magnitude.
+Rank ``t`` must then carry the position with ``t`` predecessors and its
+magnitude, and ``o_least`` must mark the position with none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Property
+   * - ``rank.order``
+     - from any state of the unit, after a load in the first cycle and a
+       compare in the second, ``o_pos``, ``o_mag`` and ``o_least`` equal the
+       model of the load in the third cycle
+   * - ``rank.hold``
+     - the outputs do not change from the first cycle after a compare until
+       the cycle of the next load, that cycle included
+   * - ``rank.reach``
+     - a second node with a tie among its ranked positions and positions past
+       its size among the eight, held for three cycles after its compare
+       (cycle 7)
+
+Together ``rank.order`` and ``rank.hold`` show the model of the last load in
+every cycle from the one after its compare until the next load. The depth of
+``rank.order`` is enough because the registers of ``ht_sclrank`` are free in
+its first cycle, as long as none of them has an initial value. At induction
+length 2 the base case of ``rank.hold`` checks no cycle, so a fault shows as a
+failed induction rather than a trace from the start. At length 4, where the
+base case reaches the first held cycle, it took 74 to 163 seconds.
+
+The model counts by pairwise sums and ORs the positions of each rank. With a
+running sum ``rank.order`` did not finish in four minutes. Checked in every
+cycle of free load timings, the same model did not get past the first checked
+cycle in two minutes, which is why the check is split in two.
+
+``rank.order`` fails when ties go to the higher position, when rank 7 carries
+the magnitude of rank 8, or when the entry at ``i_size`` is not replaced, and
+``rank.hold`` fails when the magnitudes reload in every cycle without a
+compare. In a run of ``formal/run_formal.py --only '^rank'`` with two jobs on a
+shared machine, ``rank.order`` took 89 seconds, ``rank.hold`` 23 and
+``rank.reach`` 12, and the whole command 90 seconds. Other runs of
+``rank.order`` took 76 to 144 seconds.
+
+The ranking has no concurrent assertion of its own in ``ht_sclrank``. In
+simulation ``tb_sclnode`` checks the penalties and decisions that follow from
+it against its node model, and ``ht_sclnode`` asserts that the ranking of
+every lane is ordered and has no repeats.

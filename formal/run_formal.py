@@ -42,6 +42,7 @@ PROOFS = [
     ("decode.pass", "decode.sby", "pass", "decode"),
     ("decode.reach", "decode.sby", "reach", "decode"),
     ("decode64.pass", "decode.sby", "pass", "decode64"),
+    ("rank.order", "rank.sby", "order", "full"),
     ("order.lasts", "order.sby", "lasts", "small"),
     ("order.ends", "order.sby", "ends", "small"),
     ("rdm.owed", "rdm_bound.sby", "owed", "full"),
@@ -77,6 +78,8 @@ PROOFS = [
     ("decode.info", "decode.sby", "info", "decode"),
     ("decode64.step", "decode.sby", "step", "decode64"),
     ("decode64.info", "decode.sby", "info", "decode64"),
+    ("rank.hold", "rank.sby", "hold", "full"),
+    ("rank.reach", "rank.sby", "reach", "full"),
 ]
 
 # no valid output may follow a ready input within the cycle, and reset gates every
