@@ -286,11 +286,11 @@ is 8 with ``i_list8`` and 2 without. The keeping child always has penalty zero.
      - ``i_load``, magnitudes and hard decisions registered, with the largest
        magnitude in the ignored entries so that they rank last
    * - t + 1
-     - 120 compares of 7-bit magnitudes per lane registered
+     - 120 compares of 7-bit magnitudes per lane, and the rank of every
+       position from a 15-input adder tree registered
    * - t + 2
-     - rank of every position from a 15-input adder tree, the eight least
-       reliable positions and their magnitudes, SPC parity, first update
-       registered
+     - the eight least reliable positions and their magnitudes selected by
+       rank, SPC parity, first update registered
    * - t + 3
      - first update on ``o_upd_valid``. An SPC node shows its first fork in
        the next cycle
@@ -306,7 +306,7 @@ Only one fork is in flight. With three cycles in the sorter and one in
 no path are meaningless but never unknown, because ignored inputs are replaced
 at the load. The datapath flops sit behind four clock gates, each clocked only
 in the cycles that load its registers: the hard decisions and the magnitudes
-and compares of every lane in cycles t and t + 1, the lane state at t + 2 and
+and ranks of every lane in cycles t and t + 1, the lane state at t + 2 and
 at every answer, the penalties when a fork or the SPC parity update is issued,
 and the information bits at the last answer. The magnitudes, compares and
 ranks of each lane (cycles t to t + 2) are held in an ``ht_sclrank`` of their

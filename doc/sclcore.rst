@@ -544,8 +544,8 @@ no lane reads before a fork refills them.
      - Flops
      - Clocked when
    * - ``u_rank_gate``
-     - hard decisions and the magnitudes and pair compares of the eight
-       ``ht_sclrank``, 1,984
+     - hard decisions and the magnitudes and ranks of the eight
+       ``ht_sclrank``, 1,536
      - a rate-1 or SPC node is loaded, and the cycle after
    * - ``u_lane_gate``
      - code bits, ranked positions and magnitudes and parity flags of every

@@ -36,8 +36,7 @@ module ht_sclnode
 
   localparam int MAG_W = LLR_W - 1;
   localparam int POS_W = $clog2(NODE_BITS_MAX);
-  localparam int PAIRS = NODE_BITS_MAX * (NODE_BITS_MAX - 1) / 2;
-  localparam int RANK_FLOPS = NODE_BITS_MAX * MAG_W + PAIRS;
+  localparam int RANK_FLOPS = NODE_BITS_MAX * (MAG_W + POS_W);
 
   // forks never reach past the eighth least reliable position
   localparam int RANKED = LIST;

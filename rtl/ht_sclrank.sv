@@ -39,8 +39,8 @@ module ht_sclrank
 
   logic [NODE_BITS_MAX-1:0][MAG_W-1:0] mag_r;
   logic [PAIRS-1:0] first;
-  logic [PAIRS-1:0] first_r;
   logic [NODE_BITS_MAX-1:0][POS_W-1:0] rank;
+  logic [NODE_BITS_MAX-1:0][POS_W-1:0] rank_r;
 
   // stage 1, magnitudes
   // entries past the node and lanes without a path take the largest magnitude, so they rank behind
@@ -60,32 +60,35 @@ module ht_sclrank
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_compare) first_r <= first;
-  end
-
-  // stage 3, rank of every position and the eight least reliable
+  // rank of every position
   always_comb begin
     for (int i = 0; i < NODE_BITS_MAX; i++) begin
       bits_t beaten_by;
       for (int other = 0; other < NODE_BITS_MAX; other++) begin
-        if (other < i) beaten_by[other] = first_r[pair_index(other, i)];
-        else if (other > i) beaten_by[other] = !first_r[pair_index(i, other)];
+        if (other < i) beaten_by[other] = first[pair_index(other, i)];
+        else if (other > i) beaten_by[other] = !first[pair_index(i, other)];
         else beaten_by[other] = 1'b0;
       end
       rank[i] = count_ones(beaten_by);
     end
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (i_compare) rank_r <= rank;
+  end
+
+  // stage 3, the eight least reliable
+  always_comb begin
     for (int t = 0; t < RANKED; t++) begin
       o_pos[t] = '0;
       o_mag[t] = '0;
       for (int i = 0; i < NODE_BITS_MAX; i++) begin
-        o_pos[t] |= rank[i] == POS_W'(t) ? POS_W'(i) : '0;
-        o_mag[t] |= rank[i] == POS_W'(t) ? mag_r[i] : '0;
+        o_pos[t] |= rank_r[i] == POS_W'(t) ? POS_W'(i) : '0;
+        o_mag[t] |= rank_r[i] == POS_W'(t) ? mag_r[i] : '0;
       end
     end
 
-    for (int i = 0; i < NODE_BITS_MAX; i++) o_least[i] = rank[i] == '0;
+    for (int i = 0; i < NODE_BITS_MAX; i++) o_least[i] = rank_r[i] == '0;
   end
 
 endmodule
