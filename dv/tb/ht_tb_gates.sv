@@ -1,7 +1,7 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design in make synth, 73,361 of them behind the gates
-  localparam longint SYNTH_FLOPS = 84_392;
+  // flops of the full design in make synth, 72,913 of them behind the gates
+  localparam longint SYNTH_FLOPS = 83_944;
 
   // sums over every clock gate
   longint gated_flops;
