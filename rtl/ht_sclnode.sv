@@ -112,6 +112,9 @@ module ht_sclnode
   ranked_pos_t [LIST-1:0] pos_nxt;
   ranked_mag_t [LIST-1:0] qmag_nxt;
   logic [LIST-1:0] flip_nxt;
+  logic [FORK_W-1:0] issue_idx;
+  logic [LIST-1:0][LIST_W-1:0] fork_parent;
+  logic [LIST-1:0] fork_bit;
   bits_t [LIST-1:0] child_beta;
   ranked_pos_t [LIST-1:0] child_pos;
   ranked_mag_t [LIST-1:0] child_mag;
@@ -234,75 +237,79 @@ module ht_sclnode
     assign odd[l] = spc_r && ^hard_r[l];
   end
 
+  // In the cycle after an spc parity update, every lane is its own unchanged child, so that the
+  // penalty of the first fork reads the same lane state as those of the answered forks.
+  always_comb begin
+    for (int r = 0; r < LIST; r++) begin
+      fork_parent[r] = pending_r ? LIST_W'(r) : i_fork_parent[r];
+      fork_bit[r] = !pending_r && i_fork_bit[r];
+    end
+  end
+
   // children: the parent's state, then the inverted positions
   always_comb begin
     for (int r = 0; r < LIST; r++) begin
       bits_t invert;
       ranked_pos_t parent_pos;
-      parent_pos = pos_r[i_fork_parent[r]];
+      parent_pos = pos_r[fork_parent[r]];
       invert = '0;
       invert[parent_pos[fork_idx_r]] = 1'b1;
       if (spc_r) invert[parent_pos[0]] = 1'b1;
-      child_beta[r] = beta_r[i_fork_parent[r]] ^ (i_fork_bit[r] ? invert : '0);
+      child_beta[r] = beta_r[fork_parent[r]] ^ (fork_bit[r] ? invert : '0);
       child_pos[r]  = parent_pos;
-      child_mag[r]  = qmag_r[i_fork_parent[r]];
-      child_flip[r] = flip_r[i_fork_parent[r]] ^ (spc_r && i_fork_bit[r]);
+      child_mag[r]  = qmag_r[fork_parent[r]];
+      child_flip[r] = flip_r[fork_parent[r]] ^ (spc_r && fork_bit[r]);
     end
   end
 
   // next lane state, the ranked node at the start
   always_comb begin
-    beta_nxt = beta_r;
-    pos_nxt  = pos_r;
-    qmag_nxt = qmag_r;
-    flip_nxt = flip_r;
-    if (init) begin
-      for (int l = 0; l < LIST; l++) begin
+    for (int l = 0; l < LIST; l++) begin
+      if (cmp_r) begin
         beta_nxt[l] = hard_r[l] ^ (odd[l] ? least_onehot[l] : '0);
         pos_nxt[l]  = rank_pos[l];
         qmag_nxt[l] = rank_mag[l];
         flip_nxt[l] = odd[l];
+      end else begin
+        beta_nxt[l] = child_beta[l];
+        pos_nxt[l]  = child_pos[l];
+        qmag_nxt[l] = child_mag[l];
+        flip_nxt[l] = child_flip[l];
       end
-    end else if (answer) begin
-      beta_nxt = child_beta;
-      pos_nxt  = child_pos;
-      qmag_nxt = child_mag;
-      flip_nxt = child_flip;
     end
   end
 
+  // no enable, as lane_clk runs only on init or answer, with i_load low, so init is cmp_r
   always_ff @(posedge lane_clk) begin
-    if (init || answer) begin
-      beta_r <= beta_nxt;
-      pos_r  <= pos_nxt;
-      qmag_r <= qmag_nxt;
-      flip_r <= flip_nxt;
-    end
+    beta_r <= beta_nxt;
+    pos_r  <= pos_nxt;
+    qmag_r <= qmag_nxt;
+    flip_r <= flip_nxt;
   end
+
+  assign issue_idx = cmp_r ? '0 : pending_r ? fork_idx_r : fork_idx_r + 1'b1;
 
   // penalties: the parity update of an spc node, then the inverting child of each fork
+  // no enable, as pen_clk runs only on init with spc_r or on issue_fork, both with i_load low
   always_ff @(posedge pen_clk) begin
-    if (init && spc_r) begin
-      for (int l = 0; l < LIST; l++) begin
+    for (int l = 0; l < LIST; l++) begin
+      if (cmp_r && spc_r) begin
         pen0_r[l] <= odd[l] ? PM_W'(rank_mag[l][0]) : '0;
         pen1_r[l] <= '0;
-      end
-    end else if (issue_fork) begin
-      for (int l = 0; l < LIST; l++) begin
+      end else begin
         pen0_r[l] <= '0;
-        pen1_r[l] <= fork_penalty(qmag_nxt[l], flip_nxt[l], fork_idx_nxt, spc_r);
+        pen1_r[l] <= fork_penalty(qmag_nxt[l], flip_nxt[l], issue_idx, spc_r);
       end
     end
   end
 
   // information bits, leaf 0 of an spc node is its parity and carries none
+  // no enable, as info_clk runs only on the last answer, which takes the answered child
   always_ff @(posedge info_clk) begin
-    if (last_answer) begin
-      for (int l = 0; l < LIST; l++) begin
-        bits_t u;
-        u = polar_transform(beta_nxt[l]);
-        info_r[l] <= spc_r ? u >> 1 : u;
-      end
+    for (int l = 0; l < LIST; l++) begin
+      bits_t u;
+      u = polar_transform(child_beta[l]);
+      info_r[l] <= spc_r ? u >> 1 : u;
     end
   end
 
