@@ -10,7 +10,6 @@ module ht_sclline
     input logic             i_load,
     input line_t            i_line,
     input logic  [PM_W-1:0] i_rerun_offset,
-    input logic             i_enable,
 
     input logic [MU_W-1:0] i_mu,
     input logic [PM_W-1:0] i_mag,
@@ -21,10 +20,12 @@ module ht_sclline
     input logic [LIST-1:0][PM_W-1:0] i_pm,
     input logic [LIST-1:0]           i_live,
 
+    input logic i_enable,
+
     output logic            o_busy,
     output logic            o_done,
     output logic            o_in_line,
-    output logic            o_stop,
+    output logic            o_cross,
     output logic            o_hit,
     output logic [PM_W-1:0] o_metric,
     output logic [ K_W-1:0] o_depth
@@ -89,7 +90,7 @@ module ht_sclline
     end
   end
 
-  assign o_stop = chk3_valid_r && chk3_cross_r && !chk3_abort_r && !hit_r && i_enable;
+  assign o_cross = chk3_valid_r && chk3_cross_r && !chk3_abort_r && !hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,7 +99,7 @@ module ht_sclline
       hit_depth_r <= '0;
     end else if (i_load) begin
       hit_r <= 1'b0;
-    end else if (o_stop) begin
+    end else if (o_cross && i_enable) begin
       hit_r <= 1'b1;
       hit_metric_r <= cut_metric;
       hit_depth_r <= chk3_depth_r;

@@ -193,6 +193,8 @@ module ht_sclcore
   logic line_busy;
   logic line_done_check;
   logic line_in_line;
+  logic line_armed;
+  logic line_cross;
   logic line_go;
   logic line_hit;
   logic [PM_W-1:0] line_metric;
@@ -537,13 +539,16 @@ module ht_sclcore
     else plain_seen_r <= upd_valid_r && upd_check_r;
   end
 
+  // states in which a crossing ends the pass
+  assign line_armed = state_r == S_RUN || state_r == S_FINAL;
+
   ht_sclline u_line (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_load        (pass_go),
       .i_line        (i_pass_cfg.line),
       .i_rerun_offset(i_pass_cfg.rerun_offset),
-      .i_enable      (state_r == S_RUN || state_r == S_FINAL),
+      .i_enable      (line_armed),
       .i_mag         (check_mag),
       .i_mu          (cfg_r.mu),
       .i_check       (chk_in),
@@ -554,13 +559,14 @@ module ht_sclcore
       .o_busy        (line_busy),
       .o_done        (line_done_check),
       .o_in_line     (line_in_line),
-      .o_stop        (line_go),
+      .o_cross       (line_cross),
       .o_hit         (line_hit),
       .o_metric      (line_metric),
       .o_depth       (line_depth)
   );
 
   // the first crossing stops the walk, a fork in flight still completes
+  assign line_go = line_cross && line_armed;
   assign line_stop = line_go || line_hit;
   assign line_done = (state_r == S_RUN) && line_stop && !upd_valid_r
       && (!fork_wait_r || i_upd_valid);

@@ -11,7 +11,6 @@ module ht_sclline
     input line_t            i_line,
     // verilator lint_on UNUSEDSIGNAL
     input logic  [PM_W-1:0] i_rerun_offset,
-    input logic             i_enable,
 
     // channel magnitude of the candidate, from the cycle after the load
     input logic [MU_W-1:0] i_mu,
@@ -27,10 +26,14 @@ module ht_sclline
     input logic [LIST-1:0][PM_W-1:0] i_pm,
     input logic [LIST-1:0]           i_live,
 
+    // pass state in which a crossing stops the pass, taken by the first-crossing flops only. The
+    // core applies it to o_cross itself to keep every input of the unit off its outputs.
+    input logic i_enable,
+
     output logic            o_busy,
     output logic            o_done,
     output logic            o_in_line,
-    output logic            o_stop,
+    output logic            o_cross,
     output logic            o_hit,
     output logic [PM_W-1:0] o_metric,
     output logic [ K_W-1:0] o_depth
@@ -39,14 +42,19 @@ module ht_sclline
   localparam int TESTS = 2;
   localparam int T_LINE = 0;
   localparam int T_RERUN = 1;
-  localparam int LO_W = 16;
-  localparam int HI_W = 9;
-  localparam int BOUND_W = LO_W + HI_W;
   localparam int FRAC_W = 8;
+  localparam int BOUND_W = FRAC_W + PM_W + 1;
   localparam int SLOPE_W = 8;
   localparam int RISE_W = SLOPE_W + PM_W;
   localparam int MIN_LEVEL1 = LIST / 2;
   localparam int MIN_LEVEL2 = LIST / 4;
+
+  // a compare is mapped to one carry chain, which is split here in two halves that resolve side by
+  // side, because the metrics arrive half a period late
+  function automatic logic pm_less(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
+    return a[PM_W-1:PM_W/2] < b[PM_W-1:PM_W/2]
+        || (a[PM_W-1:PM_W/2] == b[PM_W-1:PM_W/2] && a[PM_W/2-1:0] < b[PM_W/2-1:0]);
+  endfunction
 
   function automatic logic [PM_W-1:0] pm_min(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
     return (b < a) ? b : a;
@@ -63,16 +71,14 @@ module ht_sclline
   logic [SLOPE_W-1:0] slope_r;
   logic open_r;
   logic base_due_r;
+  logic [PM_W-1:0] mag_r;
   logic [RISE_W-1:0] rise_r;
-  logic [LIST-1:0][PM_W-1:0] check_pm;
+  logic [MIN_LEVEL1-1:0] pair_second;
+  logic [MIN_LEVEL1-1:0][PM_W-1:0] pair_min;
 
-  // bounds below 2^25 in two parts, the lower carry reaching the upper part a cycle later
-  logic [TESTS-1:0][LO_W-1:0] lo_r;
-  logic [TESTS-1:0] carry_r;
-  logic [RISE_W-LO_W-1:0] hi_add_r;
-  logic [TESTS-1:0][HI_W-1:0] hi_r;
-  logic [TESTS-1:0][LO_W:0] lo_sum;
-  logic [TESTS-1:0][PM_W-1:0] bound;
+  // bounds, and their bits above the fraction for the compare
+  logic [TESTS-1:0][BOUND_W-1:0] bound_r;
+  logic [TESTS-1:0][PM_W-1:0] bound_pm;
 
   // min tree
   logic chk1_valid_r;
@@ -83,7 +89,6 @@ module ht_sclline
   logic chk2_abort_r;
   logic [K_W-1:0] chk2_depth_r;
   logic [MIN_LEVEL2-1:0][PM_W-1:0] chk2_min_r;
-  logic [TESTS-1:0][LO_W-1:0] chk2_lo_r;
   logic chk3_valid_r;
   logic chk3_abort_r;
   logic [K_W-1:0] chk3_depth_r;
@@ -96,18 +101,23 @@ module ht_sclline
   logic [PM_W-1:0] hit_metric_r;
   logic [K_W-1:0] hit_depth_r;
 
+  // pairwise minima with dead lanes read as PM_SAT, the live bits kept out of the compare
   always_comb begin
-    for (int l = 0; l < LIST; l++) check_pm[l] = i_live[l] ? i_pm[l] : PM_SAT;
+    for (int j = 0; j < MIN_LEVEL1; j++) begin
+      pair_second[j] = i_live[2*j+1] && (!i_live[2*j] || pm_less(i_pm[2*j+1], i_pm[2*j]));
+      pair_min[j] = pair_second[j] ? i_pm[2*j+1] : (i_live[2*j] ? i_pm[2*j] : PM_SAT);
+    end
   end
 
-  // words of the pass, and the rise of the next check, slope times its frozen magnitudes,
-  // registered one cycle ahead
+  // words of the pass, the magnitude of the next check as it arrives, and its rise (slope times
+  // magnitude) registered in the check cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offset_r <= '0;
       slope_r <= '0;
       open_r <= 1'b0;
       base_due_r <= 1'b0;
+      mag_r <= '0;
       rise_r <= '0;
     end else begin
       base_due_r <= i_load;
@@ -117,35 +127,25 @@ module ht_sclline
         slope_r <= i_line.slope;
         open_r <= i_line.offset == LINE_OPEN;
       end
-      rise_r <= RISE_W'(slope_r) * RISE_W'(i_mag);
+      mag_r  <= i_mag;
+      rise_r <= RISE_W'(slope_r) * RISE_W'(mag_r);
+    end
+  end
+
+  // the rise of a check is added in the cycle after it, so that the bound is ready for the
+  // compare two cycles after the check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else if (base_due_r) begin
+      for (int t = 0; t < TESTS; t++) bound_r[t] <= base(offset_r[t], i_mu);
+    end else if (chk1_valid_r) begin
+      for (int t = 0; t < TESTS; t++) bound_r[t] <= bound_r[t] + BOUND_W'(rise_r);
     end
   end
 
   always_comb begin
-    for (int t = 0; t < TESTS; t++) begin
-      lo_sum[t] = {1'b0, lo_r[t]} + {1'b0, rise_r[LO_W-1:0]};
-      bound[t]  = {hi_r[t][LO_W-FRAC_W-1:0], chk2_lo_r[t][LO_W-1:FRAC_W]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lo_r <= '0;
-      carry_r <= '0;
-      hi_add_r <= '0;
-      hi_r <= '0;
-    end else if (base_due_r) begin
-      for (int t = 0; t < TESTS; t++) {hi_r[t], lo_r[t]} <= base(offset_r[t], i_mu);
-      carry_r  <= '0;
-      hi_add_r <= '0;
-    end else begin
-      hi_add_r <= i_check ? rise_r[RISE_W-1:LO_W] : '0;
-      for (int t = 0; t < TESTS; t++) begin
-        if (i_check) lo_r[t] <= lo_sum[t][LO_W-1:0];
-        carry_r[t] <= i_check && lo_sum[t][LO_W];
-        hi_r[t] <= hi_r[t] + HI_W'(hi_add_r) + HI_W'(carry_r[t]);
-      end
-    end
+    for (int t = 0; t < TESTS; t++) bound_pm[t] = bound_r[t][BOUND_W-2:FRAC_W];
   end
 
   // min tree, its last level also compares both halves with the bounds
@@ -169,7 +169,6 @@ module ht_sclline
       chk2_abort_r <= 1'b0;
       chk2_depth_r <= '0;
       chk2_min_r <= '0;
-      chk2_lo_r <= '0;
       chk3_abort_r <= 1'b0;
       chk3_depth_r <= '0;
       chk3_metric_r <= '0;
@@ -179,13 +178,12 @@ module ht_sclline
         chk1_abort_r <= i_check_abort;
         chk1_depth_r <= i_check_depth;
         for (int j = 0; j < MIN_LEVEL1; j++) begin
-          chk1_min_r[j] <= pm_min(check_pm[2*j], check_pm[2*j+1]);
+          chk1_min_r[j] <= pair_min[j];
         end
       end
       if (chk1_valid_r) begin
         chk2_abort_r <= chk1_abort_r;
         chk2_depth_r <= chk1_depth_r;
-        chk2_lo_r <= lo_r;
         for (int j = 0; j < MIN_LEVEL2; j++) begin
           chk2_min_r[j] <= pm_min(chk1_min_r[2*j], chk1_min_r[2*j+1]);
         end
@@ -195,8 +193,8 @@ module ht_sclline
         chk3_depth_r  <= chk2_depth_r;
         chk3_metric_r <= pm_min(chk2_min_r[0], chk2_min_r[1]);
         for (int t = 0; t < TESTS; t++) begin
-          chk3_cross_r[t] <= !open_r && !hi_r[t][HI_W-1] && chk2_min_r[0] > bound[t]
-              && chk2_min_r[1] > bound[t];
+          chk3_cross_r[t] <= !open_r && !bound_r[t][BOUND_W-1] && chk2_min_r[0] > bound_pm[t]
+              && chk2_min_r[1] > bound_pm[t];
         end
       end
     end
@@ -204,7 +202,7 @@ module ht_sclline
 
   // a crossing at a crc abort ends nothing, because the abort takes precedence
   // o_in_line is the rerun test of the last check, or of the crossing
-  assign o_stop = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r && i_enable;
+  assign o_cross = chk3_valid_r && chk3_cross_r[T_LINE] && !chk3_abort_r && !hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,7 +212,7 @@ module ht_sclline
       hit_depth_r <= '0;
     end else if (i_load) begin
       hit_r <= 1'b0;
-    end else if (o_stop) begin
+    end else if (o_cross && i_enable) begin
       hit_r <= 1'b1;
       hit_in_line_r <= !chk3_cross_r[T_RERUN];
       hit_metric_r <= chk3_metric_r;
@@ -239,15 +237,16 @@ module ht_sclline
   logic [PM_W-1:0] min_expect;
   longint unsigned line_expect_r[3][TESTS];
   logic [2:0][PM_W-1:0] min_expect_r;
-  logic [PM_W-1:0] mag_r;
+  logic [PM_W-1:0] shadow_mag_r;
   logic [1:0] since_load_r;
 
   always_comb begin
     for (int t = 0; t < TESTS; t++) begin
-      line_expect[t] = shadow_offset_r[t] * mu_r + (mag_total_r + longint'(mag_r)) * shadow_slope_r;
+      line_expect[t] = shadow_offset_r[t] * mu_r
+          + (mag_total_r + longint'(shadow_mag_r)) * shadow_slope_r;
     end
     min_expect = PM_SAT;
-    for (int l = 0; l < LIST; l++) if (check_pm[l] < min_expect) min_expect = check_pm[l];
+    for (int l = 0; l < LIST; l++) if (i_live[l] && i_pm[l] < min_expect) min_expect = i_pm[l];
   end
 
   always_ff @(posedge i_clk) begin
@@ -258,12 +257,12 @@ module ht_sclline
     end
     if (base_due_r) mu_r <= longint'(i_mu);
     if (!i_rst_n || i_load) mag_total_r <= 0;
-    else if (i_check) mag_total_r <= mag_total_r + longint'(mag_r);
+    else if (i_check) mag_total_r <= mag_total_r + longint'(shadow_mag_r);
     line_expect_r[2] <= line_expect_r[1];
     line_expect_r[1] <= line_expect_r[0];
     line_expect_r[0] <= line_expect;
     min_expect_r <= {min_expect_r[1:0], min_expect};
-    mag_r <= i_mag;
+    shadow_mag_r <= i_mag;
     if (!i_rst_n || i_load) since_load_r <= '0;
     else if (since_load_r != '1) since_load_r <= since_load_r + 1'b1;
   end
@@ -271,23 +270,23 @@ module ht_sclline
   for (genvar t = 0; t < TESTS; t++) begin : g_shadow
     a_line_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk2_valid_r |-> {hi_r[t], chk2_lo_r[t]} == BOUND_W'(line_expect_r[1][t]));
+        chk2_valid_r |-> bound_r[t] == BOUND_W'(line_expect_r[1][t]));
     a_line_cross :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chk3_valid_r |-> chk3_cross_r[t] == (shadow_offset_r[T_LINE] != longint'(LINE_OPEN)
             && 256 * longint'(chk3_metric_r) > line_expect_r[2][t]));
   end
 
-  // the bound stays below 2^25, so the upper part never carries out
+  // the bound stays below 2^25, so its add never carries out
   a_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chk2_valid_r |-> line_expect_r[1][T_LINE] < (longint'(1) << 25)
-          && line_expect_r[1][T_RERUN] < (longint'(1) << 25));
+      chk2_valid_r |-> line_expect_r[1][T_LINE] < (longint'(1) << BOUND_W)
+          && line_expect_r[1][T_RERUN] < (longint'(1) << BOUND_W));
   a_line_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chk3_valid_r |-> chk3_metric_r == min_expect_r[2]);
   a_line_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> !o_stop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> !o_cross);
   a_load_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !i_check);
   a_base_settled :
