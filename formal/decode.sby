@@ -34,7 +34,7 @@ cutpoint -blackbox -noscopeinfo
 cutpoint -noscopeinfo w:u_core.u_line.cut_*
 cutpoint -noscopeinfo w:u_sort.pm_r w:u_sort.child_pm_r
 cutpoint -noscopeinfo w:u_crc.syndrome_r w:u_crc.mask_r w:u_crc.decode_on_r w:u_crc.decode_pos_r w:u_crc.decode_row_r w:u_crc.decode_bits_r w:u_crc.check_row_r w:u_crc.check_onehot_r w:u_crc.check_parity_r w:u_crc.check_rnti_r w:u_crc.check_bits_r w:u_crc.first_r w:u_crc.cand_any_r w:u_crc.cand_lane_r w:u_crc.cand_rnti_r w:u_crc.cand_pm_r w:u_crc.cand_limit_r
-cutpoint -noscopeinfo w:u_core.u_node.g_rank*.u_rank.mag_r w:u_core.u_node.hard_r w:u_core.u_node.g_rank*.u_rank.first_r w:u_core.u_node.beta_r w:u_core.u_node.pos_r w:u_core.u_node.qmag_r w:u_core.u_node.flip_r w:u_core.u_node.pen0_r w:u_core.u_node.pen1_r w:u_core.u_node.info_r
+cutpoint -noscopeinfo w:u_core.u_node.g_rank*.u_rank.mag_r w:u_core.u_node.hard_r w:u_core.u_node.g_rank*.u_rank.rank_r w:u_core.u_node.beta_r w:u_core.u_node.pos_r w:u_core.u_node.qmag_r w:u_core.u_node.flip_r w:u_core.u_node.pen0_r w:u_core.u_node.pen1_r w:u_core.u_node.info_r
 cutpoint -noscopeinfo w:u_core.u_seq.role_cur_r w:u_core.u_seq.role_nxt_r w:u_core.u_seq.node_roles_r w:u_core.u_path.ptr_r w:u_core.pen0_r w:u_core.pen1_r w:u_core.bits_r
 opt_clean
 

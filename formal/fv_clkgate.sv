@@ -1,5 +1,5 @@
 // clock gate of the proofs: a plain clock, since the proofs run on one clock and every gated
-// group in their scope also carries its enable as a write enable
+// group in their scope also carries its enable as a write enable or is a cut point
 module ht_clkgate #(
     parameter int FLOPS = 0
 ) (
