@@ -28,7 +28,8 @@ build parameters ``CACHE_EN`` and ``ADAPTIVE_EN`` and the following models.
        waits, so a valid finds its ready already high or waits for it, at
        random. Read and write errors are injected by address range, per
        16-byte beat. An errored write burst is not stored. Write responses can
-       be held back. Two options serve the port rule tests: readies that rise
+       be held back, and any channel can be stalled, its ready or memory-side
+       valid held low until the stall is lifted. Two options serve the port rule tests: readies that rise
        only in the cycle after their valid (``AWREADY`` and ``WREADY`` also
        wait for the other write channel or for an open burst), and random
        ``RID`` and ``BID``.
@@ -780,6 +781,25 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
        their reset values, a doorbell with only ``JOB_SIZE`` written since
        the reset must be refused and no burst may start before the next job
        is queued. The second job then runs at the same base with other LLRs.
+   * - ``reset_one_cycle_streams``
+     - ``ratematch``, then ``smoke``
+     - A reset of exactly one rising edge on every pair of ``reset_one_cycle``
+       that a stimulus at the ports can hold, one round each, in the order of
+       that list. The candidate, load and table-build streams are held by the
+       five-candidate job on the memory of the job bound, the recovery stream
+       by read data stalled from the doorbell on, and the record stream by a
+       second copy of the job queued behind the first with the write address
+       and data channels stalled. A round fails when its pair is not held
+       within 20,000 cycles of the doorbell or before the job ends, and the log
+       names the pair held at every reset. The release and the checks after it
+       are those of ``reset_one_cycle``, and after every reset ``smoke`` runs
+       at the same base with other LLRs and is checked record for record.
+       Pairs that cannot be held from the ports get no round, and the test
+       fails if one of them is held in any cycle. The pass stream is such a
+       pair in both builds, because ``ht_search_seq`` offers a pass only to an
+       idle core, which takes it at once. The load stream is one in the build
+       without cache and adaptive list, because the fetch port takes eight
+       requests and the sequencer keeps at most two loads open.
    * - ``bound48``
      - ``bound48``
      - 48 noiseless DCIs sent to an RNTI that differs from a monitored one

@@ -100,6 +100,7 @@ package ht_tb_pkg;
     int low_pct[MEM_CHANNELS];
     int low_run_max;
     bit b_hold;
+    bit stall[MEM_CHANNELS];
     bit ready_after_valid;
     bit random_ids;
     int unsigned id_rng;
@@ -123,6 +124,7 @@ package ht_tb_pkg;
       foreach (low_run[i]) low_run[i] = 0;
       low_run_max = 0;
       b_hold = 1'b0;
+      foreach (stall[i]) stall[i] = 1'b0;
       ready_after_valid = 1'b0;
       random_ids = 1'b0;
       id_rng = seed ^ 32'h1b87_3593;
@@ -180,6 +182,9 @@ package ht_tb_pkg;
       bit high;
       high = (next_rand(rng) % 100) >= low_pct[ch];
       if (!high && low_run_max > 0 && low_run[ch] >= low_run_max) high = 1'b1;
+
+      // a stalled channel still draws, so the other channels keep the stream of their seed
+      if (stall[ch]) high = 1'b0;
       low_run[ch] = high ? 0 : low_run[ch] + 1;
       return high;
     endfunction

@@ -446,6 +446,12 @@ endtask
 // valid/ready pairs inside the search unit whose assertions keep a flag of a held handshake, in
 // the order that reset_one_cycle takes them
 localparam int PAIRS = 6;
+localparam int PAIR_CAND = 0;
+localparam int PAIR_REC = 1;
+localparam int PAIR_LOAD = 2;
+localparam int PAIR_RC = 3;
+localparam int PAIR_BUILD = 4;
+localparam int PAIR_PASS = 5;
 localparam int HELD_FROM = 300;
 localparam int PREFER_CYCLES = 400;
 localparam logic [AXI_ADDR_W-1:0] RESET_BASE = 40'h00_0040_0000;
@@ -502,6 +508,78 @@ task automatic wait_held_pair(int first, longint from, output int pair);
   end
 endtask
 
+// reset for exactly one rising edge while a pair is held, then a release with a staging write and
+// a STATUS read already presented, and the state that the release must show
+task automatic reset_at_held_pair(string what, int pair, longint doorbell_cycle,
+                                  logic [31:0] first_word);
+  longint aw_cycle;
+  longint ar_cycle;
+  logic [1:0] wresp;
+  logic [1:0] rresp;
+  logic [31:0] status;
+  int releases;
+  int reads;
+  int writes;
+  int records;
+  records = int'(env.g_done);
+  tbif.rst_n <= 1'b0;
+  env.host.abort();
+  env.mem.b_hold = 1'b0;
+  foreach (env.mem.stall[c]) env.mem.stall[c] = 1'b0;
+  @(posedge clk);
+  @(negedge clk);
+  if (!pairs_at_edge[pair])
+    tb_error($sformatf("%s: %s no longer held at the reset edge", what, pair_name(pair)));
+  $display("%s: reset %0d cycles after the doorbell with %s held, %0d records written", what,
+           tbif.cycle - doorbell_cycle, pair_name(pair), records);
+  releases = first_releases;
+  reads = env.reads_seen;
+  writes = env.writes_seen;
+  release_mid_job(aw_cycle, ar_cycle, first_word, wresp, rresp, status);
+
+  // state after the reset
+  if (first_releases != releases + 1) tb_error($sformatf("%s: the release was not seen", what));
+  if (!first_aw_taken || !first_ar_taken)
+    tb_error($sformatf(
+             "%s: first cycle took write address %0d and read address %0d",
+             what,
+             first_aw_taken,
+             first_ar_taken
+             ));
+  if (wresp !== OKAY)
+    tb_error($sformatf(
+             "%s: staging write in the first cycle answered %s", what, env.resp_name(wresp)));
+  if (rresp !== OKAY || status !== 32'h0)
+    tb_error($sformatf(
+             "%s: STATUS read in the first cycle: %s %08h", what, env.resp_name(rresp), status));
+  if (tbif.irq !== 1'b0) tb_error($sformatf("%s: o_irq high after the reset", what));
+  env.reg_expect(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+  env.reg_expect(REG_IRQ_ENABLE, 0, {what, ": IRQ_ENABLE"});
+  env.reg_expect(REG_RING_BASE_LO, 0, {what, ": RING_BASE_LO"});
+  env.reg_expect(REG_RING_BASE_HI, 0, {what, ": RING_BASE_HI"});
+  env.reg_expect(REG_RING_SIZE, 0, {what, ": RING_SIZE"});
+  env.reg_expect(REG_RING_WR, 0, {what, ": RING_WR"});
+  env.reg_expect(REG_RING_RD, 0, {what, ": RING_RD"});
+  env.reg_expect(REG_RING_RSV, 0, {what, ": RING_RSV"});
+  env.reg_expect(REG_STAT_PASSES, 0, {what, ": STAT_PASSES"});
+  env.reg_expect(REG_STAT_RERUNS, 0, {what, ": STAT_RERUNS"});
+  env.reg_expect(REG_STAT_ABORTS, 0, {what, ": STAT_ABORTS"});
+  env.reg_expect(REG_STAT_DEPTH, 0, {what, ": STAT_DEPTH"});
+
+  // the ring is set first, so the refusal comes from the written flags alone
+  env.set_ring(RING_FAR, 64);
+  env.doorbell(null, SLVERR, {what, ": doorbell with only JOB_SIZE written since the reset"});
+  env.wait_cycles(100);
+  env.expect_status(0, 0, 0, {what, ": after the refused doorbell"});
+  if (env.reads_seen != reads || env.writes_seen != writes)
+    tb_error($sformatf(
+             "%s: %0d read and %0d record bursts after the reset with no job queued",
+             what,
+             env.reads_seen - reads,
+             env.writes_seen - writes
+             ));
+endtask
+
 // one-cycle resets at a handshake held inside the search unit, each round trying the pair of its
 // own number first. The sequencer pairs are held only while a job starts, so every round but the
 // first looks from the doorbell on. Both jobs are placed at the same base with other LLRs, so
@@ -523,16 +601,7 @@ task automatic test_reset_one_cycle(output string why);
   for (int round = 0; round < PAIRS; round++) begin
     job_c one[$];
     longint doorbell_cycle;
-    longint aw_cycle;
-    longint ar_cycle;
-    logic [1:0] wresp;
-    logic [1:0] rresp;
-    logic [31:0] status;
     int pair;
-    int releases;
-    int reads;
-    int writes;
-    int records;
     string what;
     what = $sformatf("%s round %0d", test_name, round);
     one.push_back(list[0]);
@@ -548,65 +617,8 @@ task automatic test_reset_one_cycle(output string why);
                ));
       return;
     end
-
-    // reset for exactly one rising edge
-    records = int'(env.g_done);
-    tbif.rst_n <= 1'b0;
-    env.host.abort();
-    env.mem.b_hold = 1'b0;
-    @(posedge clk);
-    @(negedge clk);
-    if (!pairs_at_edge[pair])
-      tb_error($sformatf("%s: %s no longer held at the reset edge", what, pair_name(pair)));
     used[pair]++;
-    $display("%s: reset %0d cycles after the doorbell with %s held, %0d records written", what,
-             tbif.cycle - doorbell_cycle, pair_name(pair), records);
-    releases = first_releases;
-    reads = env.reads_seen;
-    writes = env.writes_seen;
-    release_mid_job(aw_cycle, ar_cycle, list[1].word(JW_SIZE), wresp, rresp, status);
-
-    // state after the reset
-    if (first_releases != releases + 1) tb_error($sformatf("%s: the release was not seen", what));
-    if (!first_aw_taken || !first_ar_taken)
-      tb_error($sformatf(
-               "%s: first cycle took write address %0d and read address %0d",
-               what,
-               first_aw_taken,
-               first_ar_taken
-               ));
-    if (wresp !== OKAY)
-      tb_error($sformatf(
-               "%s: staging write in the first cycle answered %s", what, env.resp_name(wresp)));
-    if (rresp !== OKAY || status !== 32'h0)
-      tb_error($sformatf(
-               "%s: STATUS read in the first cycle: %s %08h", what, env.resp_name(rresp), status));
-    if (tbif.irq !== 1'b0) tb_error($sformatf("%s: o_irq high after the reset", what));
-    env.reg_expect(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
-    env.reg_expect(REG_IRQ_ENABLE, 0, {what, ": IRQ_ENABLE"});
-    env.reg_expect(REG_RING_BASE_LO, 0, {what, ": RING_BASE_LO"});
-    env.reg_expect(REG_RING_BASE_HI, 0, {what, ": RING_BASE_HI"});
-    env.reg_expect(REG_RING_SIZE, 0, {what, ": RING_SIZE"});
-    env.reg_expect(REG_RING_WR, 0, {what, ": RING_WR"});
-    env.reg_expect(REG_RING_RD, 0, {what, ": RING_RD"});
-    env.reg_expect(REG_RING_RSV, 0, {what, ": RING_RSV"});
-    env.reg_expect(REG_STAT_PASSES, 0, {what, ": STAT_PASSES"});
-    env.reg_expect(REG_STAT_RERUNS, 0, {what, ": STAT_RERUNS"});
-    env.reg_expect(REG_STAT_ABORTS, 0, {what, ": STAT_ABORTS"});
-    env.reg_expect(REG_STAT_DEPTH, 0, {what, ": STAT_DEPTH"});
-
-    // the ring is set first, so the refusal comes from the written flags alone
-    env.set_ring(RING_FAR, 64);
-    env.doorbell(null, SLVERR, {what, ": doorbell with only JOB_SIZE written since the reset"});
-    env.wait_cycles(100);
-    env.expect_status(0, 0, 0, {what, ": after the refused doorbell"});
-    if (env.reads_seen != reads || env.writes_seen != writes)
-      tb_error($sformatf(
-               "%s: %0d read and %0d record bursts after the reset with no job queued",
-               what,
-               env.reads_seen - reads,
-               env.writes_seen - writes
-               ));
+    reset_at_held_pair(what, pair, doorbell_cycle, list[1].word(JW_SIZE));
     if (errors > 0) return;
   end
 
@@ -614,6 +626,126 @@ task automatic test_reset_one_cycle(output string why);
   env.run_jobs(after, 64, test_name);
   $display("%s: resets at u_order %0d, u_ret %0d, u_seq load %0d, rc %0d, build %0d, pass %0d",
            test_name, used[0], used[1], used[2], used[3], used[4], used[5]);
+endtask
+
+localparam longint STREAM_LIMIT = 20_000;
+
+int stream_held_cycles[PAIRS];
+
+always @(posedge clk) begin
+  if (tbif.rst_n) begin
+    for (int p = 0; p < PAIRS; p++) if (pairs_held[p]) stream_held_cycles[p]++;
+  end
+end
+
+// Pairs that no stimulus at the ports can hold are watched instead of reset on. The pass stream
+// is one, because ht_search_seq offers a pass only to an idle core, which takes it at once. Without
+// the cache the load stream is another, because the fetch port takes eight requests and the
+// sequencer keeps at most two loads open.
+function automatic bit stream_reachable(int pair);
+  if (pair == PAIR_PASS) return 1'b0;
+  if (pair == PAIR_LOAD && !CACHE_EN) return 1'b0;
+  return 1'b1;
+endfunction
+
+// one round for every pair that the ports can hold, each with the stimulus that holds it: a
+// second job behind the first and the write address and data channels stalled for the record
+// stream, read data stalled for the recovery stream, and the plain memory of the job bound for
+// the others. After every reset the second job of the vector list runs at the same base with other
+// LLRs and is checked record for record.
+task automatic test_reset_one_cycle_streams(output string why);
+  job_c list[$];
+  job_c after[$];
+  string hit;
+  string unheld;
+  int rounds;
+  load_vector_list(list, why);
+  if (why != "") return;
+  if (list.size() != 2 || list[0].count() < 4 || list[0].count() > 6) begin
+    why = "a job of 4 to 6 candidates and a job to run after the resets are needed";
+    return;
+  end
+  list[0].base = RESET_BASE;
+  list[1].base = RESET_BASE;
+  after.push_back(list[1]);
+  foreach (stream_held_cycles[p]) stream_held_cycles[p] = 0;
+  hit = "";
+  rounds = 0;
+  for (int pair = 0; pair < PAIRS; pair++) begin
+    job_c jobs[$];
+    longint doorbell_cycle;
+    bit held;
+    string what;
+    if (!stream_reachable(pair)) continue;
+    what = $sformatf("%s round %0d", test_name, rounds);
+    jobs.push_back(list[0]);
+    if (pair == PAIR_REC) begin
+      job_c twin;
+      twin = new list[0];
+      twin.base = RESET_BASE + 40'h10_0000;
+      jobs.push_back(twin);
+    end
+
+    // stalls break the conditions of the job bound
+    env.memory_for_bound();
+    env.bound_mode = 1'b0;
+    env.load_jobs(jobs);
+    env.set_ring(RING_FAR, 64);
+    env.set_irq_enable(2'b11);
+    if (pair == PAIR_REC) begin
+      env.mem.stall[MEM_AW] = 1'b1;
+      env.mem.stall[MEM_W]  = 1'b1;
+    end
+    if (pair == PAIR_RC) env.mem.stall[MEM_R] = 1'b1;
+    doorbell_cycle = 0;
+    foreach (jobs[k]) begin
+      env.stage_job(jobs[k]);
+      env.doorbell(jobs[k], OKAY, what);
+      if (k == 0) doorbell_cycle = tbif.cycle;
+    end
+
+    held = 1'b0;
+    while (!held && env.jobs_done == 0 && tbif.cycle - doorbell_cycle < STREAM_LIMIT) begin
+      @(negedge clk);
+      held = pairs_held[pair];
+    end
+    if (!held) begin
+      tb_error($sformatf(
+               "%s: %s not held in the %0d cycles after the doorbell%s",
+               what,
+               pair_name(
+                   pair
+               ),
+               tbif.cycle - doorbell_cycle,
+               (env.jobs_done != 0) ? ", the job ended first" : ""
+               ));
+      return;
+    end
+    reset_at_held_pair(what, pair, doorbell_cycle, list[1].word(JW_SIZE));
+    if (errors > 0) return;
+    hit = {hit, (rounds == 0) ? "" : ", ", pair_name(pair)};
+    rounds++;
+
+    env.memory_for_bound();
+    env.run_jobs(after, 64, what);
+    if (errors > 0) return;
+  end
+
+  unheld = "";
+  for (int pair = 0; pair < PAIRS; pair++) begin
+    if (stream_reachable(pair)) continue;
+    unheld = {unheld, (unheld == "") ? "" : ", ", pair_name(pair)};
+    if (stream_held_cycles[pair] != 0)
+      tb_error($sformatf(
+               "%s held for %0d cycles, the test takes it as never held and gives it no round",
+               pair_name(
+                   pair
+               ),
+               stream_held_cycles[pair]
+               ));
+  end
+  $display("%s: %0d resets, at %s", test_name, rounds, hit);
+  if (unheld != "") $display("%s: never held in the whole test: %s", test_name, unheld);
 endtask
 
 // longest job at the memory limits of the job bound
@@ -1016,6 +1148,7 @@ task automatic run_system_test(string name, output bit handled, output string wh
     "both_errors": test_both_errors(why);
     "reset_mid_job": test_reset_mid_job(why);
     "reset_one_cycle": test_reset_one_cycle(why);
+    "reset_one_cycle_streams": test_reset_one_cycle_streams(why);
     "bound48": test_bound48(why);
     "bound_small": test_bound_small(why);
     "rnti_equal": test_rnti_equal(why);
