@@ -38,7 +38,7 @@ SMALL_TABLES := $(BUILD)/vectors/tables_small.txt
 SMALL_BUILDS := $(foreach u,$(SMALL_UNITS),$(BUILD)/unit_$(u)_small/Vtb)
 
 .PHONY: all lint elab test vectors pytest sim unit builds coverage formal mutants synth pnr pnr-table \
-	gates gates-top gates-top-tools xcheck xcheck-tools power gate-use bler crosscheck clean
+	gates gates-top gates-top-tools xcheck xcheck-tools FORCE power gate-use bler crosscheck clean
 
 all: lint elab test
 
@@ -153,7 +153,7 @@ $(COV)/sim/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F)
 # every simulation build, so that CI can compile them all before any stage runs its tests
 builds: $(BUILD)/ref_tb/Vtb $(foreach b,$(BUILDS),$(BUILD)/sim_$(b)/Vht_tb) \
 	$(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb) $(SMALL_BUILDS) $(COV)/sim/Vht_tb \
-	$(BUILD)/xcheck/tap/Vht_tb
+	$(foreach b,$(BUILDS),$(BUILD)/xcheck/$(b)/tap/Vht_tb)
 
 coverage: vectors $(COV)/sim/Vht_tb
 	@rm -rf $(COV)/data $(COV)/annotated && mkdir -p $(COV)/data
@@ -309,17 +309,20 @@ gates-top: vectors $(GATES_TOP_DIR)/sim/Vht_tb | gates-top-tools
 	fi; \
 	exit $$status
 
-# 4-state check: the ht_top ports of one top-level test, recorded from the rtl in Verilator and
-# replayed in Icarus on a generic yosys netlist of the default build that starts from X. No pass
-# may turn an x into a constant, so opt keeps don't-care bits and memory runs with -memx, which
-# also skips memory_dff, because that pass drops the x of a table read out of range. dffunmap
-# turns enables into multiplexers, because a flop of write_verilog holds its value on an unknown
-# enable. Icarus looks up each signal of procedural code by a linear search of its scope, so the
-# flops become instances of ht_xcheck_dff; inline, the flat netlist took 5 minutes to compile.
-XCHECK_TEST ?= smoke
+# 4-state check: the ht_top ports of a few top-level tests, recorded from the rtl in Verilator and
+# replayed in Icarus on a generic yosys netlist of each build that starts from X. No pass may turn
+# an x into a constant, so opt keeps don't-care bits and memory runs with -memx, which also skips
+# memory_dff, because that pass drops the x of a table read out of range. dffunmap turns enables
+# into multiplexers, because a flop of write_verilog holds its value on an unknown enable. Icarus
+# looks up each signal of procedural code by a linear search of its scope, so the flops become
+# instances of ht_xcheck_dff; inline, the flat netlist took 5 minutes to compile. Icarus resolves
+# a net that has several drivers over its whole width on every change, so splitnets -driver cuts
+# each vector at the bounds of its drivers; without it a replay ran six times slower.
+# A run is a build and a test, longest first. smoke decodes at N 128, 256 and 512. both_errors
+# adds a read error, lost records, job errors, a second job, noise-only candidates ended by the
+# metric line and by a CRC abort, and list-8 reruns.
+XCHECK_RUNS ?= default/both_errors base/both_errors default/smoke base/smoke
 XCHECK_DIR := $(BUILD)/xcheck
-XCHECK_TAP := $(XCHECK_DIR)/$(XCHECK_TEST).tap
-XCHECK_NETLIST := $(XCHECK_DIR)/ht_top_generic.v
 XCHECK_MODELS := dv/gates/ht_xcheck_dff.v dv/gates/openroad_clkgate.v dv/gates/fakeram7_256x32.v \
 	dv/gates/fakeram_256x128.v
 XCHECK_SIMLIB = $(shell yosys-config --datdir 2> /dev/null)/simlib.v
@@ -331,50 +334,91 @@ xcheck-tools:
 	done
 	@test -f $(XCHECK_SIMLIB) || { echo "XCHECK FAIL: no yosys simlib.v"; exit 1; }
 
-$(XCHECK_DIR)/tap/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/gates/ht_top_tap.sv | xcheck-tools
+$(XCHECK_DIR)/%/tap/Vht_tb: $(RTL) $(REF) $(TB) $(TB_F) dv/gates/ht_top_tap.sv | xcheck-tools
+	@test -n "$(PARAMS_$*)" || { echo "XCHECK FAIL: $* is not a build ($(BUILDS))"; exit 1; }
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(PARAMS_default) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) \
+	$(VERILATOR) $(VFLAGS) $(PARAMS_$*) -Mdir $(@D) -f $(RTL_F) $(REF) -f $(TB_F) \
 	  dv/gates/ht_top_tap.sv --top-module ht_tb -o Vht_tb > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; echo "XCHECK FAIL: verilator build"; exit 1; }
+	  || { tail -30 $(@D)/build.log; echo "XCHECK FAIL: verilator build of $*"; exit 1; }
+
+# each run takes the recording and the netlist of its own build
+$(foreach r,$(XCHECK_RUNS),$(eval $(XCHECK_DIR)/$(r).tap: $(XCHECK_DIR)/$(dir $(r))tap/Vht_tb))
+$(foreach r,$(XCHECK_RUNS),$(eval $(XCHECK_DIR)/$(r).log: $(XCHECK_DIR)/$(dir $(r))sim))
 
 # every record of the recorded run is checked against the reference model
-$(XCHECK_TAP): $(XCHECK_DIR)/tap/Vht_tb $(VECTORS)
-	@args=$$(awk '$$1 == "$(XCHECK_TEST)" { $$1 = ""; print }' dv/tests/testlist.txt); \
-	test -n "$$(awk '$$1 == "$(XCHECK_TEST)"' dv/tests/testlist.txt)" \
-	  || { echo "XCHECK FAIL: $(XCHECK_TEST) is not in dv/tests/testlist.txt"; exit 1; }; \
-	$(XCHECK_DIR)/tap/Vht_tb +TEST=$(XCHECK_TEST) $$args +TAP=$@.tmp \
-	  +verilator+rand+reset+2 +verilator+seed+7 > $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log 2>&1; \
-	grep -q "^TEST $(XCHECK_TEST) PASS" $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log \
-	  || { tail -20 $(XCHECK_DIR)/$(XCHECK_TEST).rtl.log; echo "XCHECK FAIL: rtl run"; exit 1; }
-	mv $@.tmp $@
+$(XCHECK_DIR)/%.tap: $(VECTORS) | xcheck-tools
+	@args=$$(awk '$$1 == "$(*F)" { $$1 = ""; print }' dv/tests/testlist.txt); \
+	test -n "$$(awk '$$1 == "$(*F)"' dv/tests/testlist.txt)" \
+	  || { echo "XCHECK FAIL: $(*F) is not in dv/tests/testlist.txt"; exit 1; }; \
+	$(XCHECK_DIR)/$(*D)/tap/Vht_tb +TEST=$(*F) $$args +TAP=$@.tmp \
+	  +verilator+rand+reset+2 +verilator+seed+7 > $(XCHECK_DIR)/$*.rtl.log 2>&1; \
+	grep -q "^TEST $(*F) PASS" $(XCHECK_DIR)/$*.rtl.log \
+	  || { tail -20 $(XCHECK_DIR)/$*.rtl.log; echo "XCHECK FAIL: rtl run of $*"; exit 1; }
+	@mv $@.tmp $@
 
-$(XCHECK_NETLIST): $(RTL) syn/stubs.sv | xcheck-tools
+$(XCHECK_DIR)/%/ht_top_generic.v: $(RTL) syn/stubs.sv | xcheck-tools
+	@test -n "$(PARAMS_$*)" || { echo "XCHECK FAIL: $* is not a build ($(BUILDS))"; exit 1; }
 	@mkdir -p $(@D)
 	TMPDIR=/tmp yosys -q -l $(@D)/yosys.log -p "read_slang -D SYNTHESIS --top ht_top \
-	  -G CACHE_EN=1 -G ADAPTIVE_EN=1 $(RTL) syn/stubs.sv; hierarchy -check -top ht_top; proc; \
+	  $(subst -G,-G ,$(PARAMS_$*)) $(RTL) syn/stubs.sv; hierarchy -check -top ht_top; proc; \
 	  flatten; opt -keepdc -nodffe -nosdff; memory -memx -nomap; memory_map -keepdc; \
-	  opt -keepdc -nodffe -nosdff; pmuxtree; dffunmap; opt_clean; stat; \
+	  opt -keepdc -nodffe -nosdff; pmuxtree; dffunmap; opt_clean; splitnets -driver; stat; \
 	  rename -wire -suffix _reg t:\$$dff; chtype -map \$$dff ht_xcheck_dff; \
 	  write_verilog -noattr $@.tmp" > /dev/null \
-	  || { tail -20 $(@D)/yosys.log; echo "XCHECK FAIL: yosys netlist"; exit 1; }
-	mv $@.tmp $@
+	  || { tail -20 $(@D)/yosys.log; echo "XCHECK FAIL: yosys netlist of $*"; exit 1; }
+	@mv $@.tmp $@
 
-$(XCHECK_DIR)/sim: $(XCHECK_NETLIST) $(XCHECK_MODELS) dv/gates/ht_top_xcheck_tb.sv \
+$(XCHECK_DIR)/%/sim: $(XCHECK_DIR)/%/ht_top_generic.v $(XCHECK_MODELS) dv/gates/ht_top_xcheck_tb.sv \
 	dv/gates/ht_gates_ports.vh | xcheck-tools
 	iverilog -g2012 -I dv/gates -s ht_top_xcheck_tb -o $@.tmp dv/gates/ht_top_xcheck_tb.sv \
-	  $(XCHECK_MODELS) $(XCHECK_NETLIST) $(XCHECK_SIMLIB) > $(XCHECK_DIR)/iverilog.log 2>&1 \
-	  || { tail -20 $(XCHECK_DIR)/iverilog.log; echo "XCHECK FAIL: iverilog"; exit 1; }
-	mv $@.tmp $@
+	  $(XCHECK_MODELS) $< $(XCHECK_SIMLIB) > $(@D)/iverilog.log 2>&1 \
+	  || { tail -20 $(@D)/iverilog.log; echo "XCHECK FAIL: iverilog of $*"; exit 1; }
+	@mv $@.tmp $@
 
-xcheck: $(XCHECK_TAP) $(XCHECK_DIR)/sim
-	@log=$(XCHECK_DIR)/$(XCHECK_TEST).log; \
-	timeout $(XCHECK_TIMEOUT) vvp -n $(XCHECK_DIR)/sim +TRACE=$(XCHECK_TAP) > $$log 2>&1; \
+# the replay always runs; its verdict goes to a .result file, which xcheck reads
+$(XCHECK_DIR)/%.log: $(XCHECK_DIR)/%.tap FORCE
+	@rm -f $(XCHECK_DIR)/$*.result; \
+	start=$$(date +%s); \
+	timeout $(XCHECK_TIMEOUT) vvp -n $(XCHECK_DIR)/$(*D)/sim +TRACE=$< > $@ 2>&1; \
 	code=$$?; \
-	grep -m 10 "enable of" $$log; \
-	grep "^cycle" $$log | grep -v "enable of" | head -n 10; \
-	grep "^XCHECK" $$log || tail -n 20 $$log; \
-	if [ $$code -eq 124 ]; then echo "XCHECK FAIL: vvp timed out after $(XCHECK_TIMEOUT) s"; exit 1; fi; \
-	grep -q "^XCHECK PASS" $$log || { echo "XCHECK FAIL: see $$log"; exit 1; }
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 124 ]; then \
+	  echo "FAIL vvp timed out after $(XCHECK_TIMEOUT) s" > $(XCHECK_DIR)/$*.result; \
+	elif grep -q "^XCHECK PASS" $@; then \
+	  echo "$$(grep "^XCHECK PASS" $@ | sed 's/^XCHECK //'), $$seconds s" > $(XCHECK_DIR)/$*.result; \
+	else \
+	  verdict=$$(grep -m 1 "^XCHECK FAIL" $@ | sed 's/^XCHECK //'); \
+	  echo "$${verdict:-FAIL vvp exited with $$code and no verdict}, $$seconds s, see $@" \
+	    > $(XCHECK_DIR)/$*.result; \
+	fi; \
+	grep -q "^PASS" $(XCHECK_DIR)/$*.result
+
+FORCE:
+
+.SECONDARY: $(BUILDS:%=$(XCHECK_DIR)/%/ht_top_generic.v)
+
+# one line per run of each build; a run that fails or never reaches its replay fails the target
+xcheck: | xcheck-tools
+	@rm -f $(XCHECK_RUNS:%=$(XCHECK_DIR)/%.result) $(XCHECK_RUNS:%=$(XCHECK_DIR)/%.log)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(XCHECK_RUNS:%=$(XCHECK_DIR)/%.log); \
+	status=0; \
+	for run in $(XCHECK_RUNS); do \
+	  log=$(XCHECK_DIR)/$$run.log; \
+	  if [ -f $$log ]; then \
+	    { grep -m 10 "enable of" $$log; \
+	      grep "^cycle" $$log | grep -v "enable of" | head -n 10; } | sed "s|^|$$run: |"; \
+	  fi; \
+	done; \
+	for run in $(XCHECK_RUNS); do \
+	  result=$(XCHECK_DIR)/$$run.result; \
+	  if [ -f $$result ]; then \
+	    echo "XCHECK $${run/\// } $$(cat $$result)"; \
+	    grep -q "^PASS" $$result || status=1; \
+	  else \
+	    echo "XCHECK $${run/\// } FAIL: no replay, see the messages above"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # power of the whole netlist of make synth with the toggle counts of one top-level test, dumped
 # from the rtl between its first doorbell and the end of that job

@@ -125,7 +125,7 @@ test until the testbench's cycle watchdog ends it.
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` or `small` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
 | `make gates` | the `ht_bus` ports of one top-level test replayed in Icarus on the netlist of `make synth TOP=ht_bus`, which `make pnr` synthesizes the same way, from X and from a random flop state, outside CI |
 | `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
-| `make xcheck` | the `ht_top` ports of one top-level test (`XCHECK_TEST`, default `smoke`) recorded in Verilator and replayed in Icarus on a generic Yosys netlist of the default build from X, with every valid, ready, `o_irq` and clock-gate enable known after reset and every output equal to the RTL where it is checked |
+| `make xcheck` | the `ht_top` ports of each run of `XCHECK_RUNS` (default `both_errors` and `smoke` on both builds) recorded in Verilator and replayed in Icarus on a generic Yosys netlist of its build from X, with every valid, ready, `o_irq` and clock-gate enable known after reset and every output equal to the RTL where it is checked, and a pass or fail line per run |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
 | `make gate-use` | the clock edges that every clock gate lets through over one top-level test (`GATE_USE_TEST`, default `target36`), and those in which one of its flops takes a new value, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
