@@ -312,6 +312,16 @@ and the information bits at the last answer. The magnitudes, compares and
 ranks of each lane (cycles t to t + 2) are held in an ``ht_sclrank`` of their
 own, which runs on the first of these clocks.
 
+The lane state, penalty and information registers have no write enable. Their
+gates select exactly the cycles above and never run while ``i_load`` is high,
+so ``i_load`` and ``i_fork_valid`` drive only the control flops and the four
+gate enables, and stay off the wide datapath. The next lane state is the
+ranked node in cycle t + 2 and the child of the answered fork otherwise, and
+the information bits are taken from the answered child. The first fork of an
+SPC node is issued in the cycle after its parity update, with no answer. For
+its penalty every lane reads itself as its own child with nothing inverted, so
+every fork penalty is formed from the same next lane state.
+
 
 Verification
 ------------

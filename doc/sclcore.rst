@@ -102,7 +102,8 @@ hard blocks in their parents. ``ht_sclnode`` is laid out with its eight ranks
 as blocks. ``ht_sclcore`` holds ``ht_sclpath`` and the logic of ``ht_sclnode``
 around the blocks of all the others, because a block holds no blocks of its
 own. Each unit must stay under 40,000 cells at the reduced package sizes, and
-no lane or rank has a combinational path from an input to an output.
+no lane, rank or metric line has a combinational path from an input to an
+output.
 
 Tree steps
 ----------
@@ -431,9 +432,11 @@ uncrossed.
      - 0
      -
 
-The core presents ``F`` one cycle ahead of its check, when it is a choice among
-registers, and the unit registers the product of the slope and ``F`` (8 by 16
-bits) in that cycle, so that the check itself adds a registered rise.
+The core presents ``F`` one cycle ahead of its check, as a choice among
+registers. The unit registers ``F`` as it arrives, registers the product of the
+slope and ``F`` (8 by 16 bits) in the check cycle and adds that rise to both
+bounds in the cycle after, so ``F`` reaches the multiplier only from a flop of
+the unit.
 
 The line is checked at the end of every leaf and every node decoded whole, once
 its metric update shows on ``i_pm``. For a frozen leaf or a rate-0 node this is
@@ -452,12 +455,12 @@ metrics show.
    * - Cycle
      - Work
    * - V - 1
-     - slope times ``F`` of the check registered for both bounds
+     - ``F`` of the check registered
    * - V
-     - dead lanes read as 65535, four pairwise minima, rise added to the lower
-       part of each bound
+     - slope times ``F`` registered, dead lanes read as 65535, four pairwise
+       minima
    * - V + 1
-     - two minima, upper rise bits and carry added to the upper part
+     - rise added to both 25-bit bounds, two minima
    * - V + 2
      - smallest metric ``M``, both remaining minima compared with both bounds
    * - V + 3
@@ -465,15 +468,22 @@ metrics show.
        available
 
 A bound stays below 2^25, because the offset term is below 2^22 and the slope
-times every frozen magnitude of a pass is below 2^24. It is kept as a 16-bit
-lower and a 9-bit upper part, and the carry of the lower part and the upper
-rise bits reach the upper part one cycle after the lower add, so every add is a
-single add of at most 16 bits. Both bounds share the rise, which is formed
-once. Because ``256 M`` exceeds the bound exactly when ``M``
+times every frozen magnitude of a pass is below 2^24. Each bound is therefore a
+single 25-bit register whose add never carries out. Both bounds share the rise,
+which is formed once. Because ``256 M`` exceeds the bound exactly when ``M``
 exceeds the bound without its low eight bits, the compare is 16 bits wide and
-counts as crossed only while bit 24 of the bound is zero. Each check carries
-the depth of its leaf or node, so the result names the first one that crosses
-even when later frozen leaves have been updated meanwhile.
+counts as crossed only while bit 24 of the bound is zero. The pairwise minima
+of cycle V compare the raw metrics in two 8-bit halves that resolve side by
+side, and the live bits only steer the select after the compare, because
+``i_pm`` reaches the unit late in the cycle. Each check carries the depth of
+its leaf or node, so the result names the first one that crosses even when
+later frozen leaves have been updated meanwhile.
+
+``ht_sclline`` signals the first crossing of a pass on ``o_cross``, driven
+from its own flops. The core takes it as a stop only while the pass runs or
+waits for the final selection (``line_go``), and the same pass state, on
+``i_enable``, lets the unit record the crossing in its hit flop. A crossing in
+any other state is neither acted on nor recorded.
 
 At the first crossing of the line the sequencer is stopped. Steps already in
 the read and compute stages finish without issuing an update, and ``o_end`` is
