@@ -271,17 +271,13 @@ has exactly 48 rows of 49 flops, because its rows are written and read through
 decoded slot numbers.
 
 ``make gate-use`` counts, for every gate of the block over the job of
-``target36`` on the default build (8,858 cycles from the doorbell to the last
+``target36`` on the default build (8,857 cycles from the doorbell to the last
 write response), the clock edges that the gate lets through and the edges in
 which at least one flop behind it takes a new value. The table sums both by
 group of gates, each edge weighted by the ``FLOPS`` of its gate, in thousands
 of flop-edges. An edge that changes no flop is not always avoidable (a write of
 the value already held, or one flop of a gate that changes while the others
-keep theirs). The table was measured before the ``FLOPS`` of three gates were
-set to the flops that synthesis keeps. The decode stage of ``ht_crcsel`` was
-counted at 389 flops (340 now) and each header gate at 433 (393 now), so the
-rows of the CRC batch stages and the job tables count 49 and 80 flops more
-than the RTL, and the gates now hold 73,361 flops.
+keep theirs).
 
 .. list-table:: Use of the clock gates over the 36-candidate job
    :header-rows: 1
@@ -291,20 +287,20 @@ than the RTL, and the gates now hold 73,361 flops.
      - Flops
      - Enabled
      - With a new value
-   * - partial sums of the lanes
-     - 72
-     - 4,088
-     - 1,628
-     - 600
    * - operand groups of the lanes
      - 32
      - 8,192
      - 1,444
      - 1,389
+   * - partial sums of the lanes
+     - 72
+     - 4,088
+     - 1,335
+     - 567
    * - recovery pipeline
      - 1
      - 748
-     - 1,180
+     - 1,179
      - 791
    * - table build pipeline
      - 1
@@ -313,9 +309,9 @@ than the RTL, and the gates now hold 73,361 flops.
      - 882
    * - node decoder: ranks and hard decisions
      - 1
-     - 1,984
-     - 659
-     - 649
+     - 1,536
+     - 510
+     - 502
    * - node decoder: lane state
      - 1
      - 840
@@ -326,31 +322,31 @@ than the RTL, and the gates now hold 73,361 flops.
      - 32,640
      - 444
      - 422
-   * - payloads
-     - 8
-     - 768
-     - 360
-     - 124
    * - table banks: frozen mask, CRC start value, ``n``
      - 2
      - 1,080
      - 321
      - 102
+   * - payloads
+     - 8
+     - 768
+     - 293
+     - 116
    * - LLR bank slices
      - 64
      - 8,192
      - 283
      - 223
+   * - CRC batch stages
+     - 2
+     - 1,321
+     - 219
+     - 219
    * - table banks: roles
      - 2
      - 1,680
      - 166
      - 15
-   * - CRC batch stages
-     - 2
-     - 1,370
-     - 227
-     - 227
    * - channel read register
      - 1
      - 1,024
@@ -361,16 +357,16 @@ than the RTL, and the gates now hold 73,361 flops.
      - 1,646
      - 126
      - 125
-   * - compare table
-     - 1
-     - 2,352
-     - 85
-     - 85
    * - node decoder: penalties and information bits
      - 2
      - 256
      - 89
      - 88
+   * - compare table
+     - 1
+     - 2,352
+     - 85
+     - 85
    * - table banks: node classes
      - 2
      - 2,554
@@ -378,22 +374,33 @@ than the RTL, and the gates now hold 73,361 flops.
      - 31
    * - job tables
      - 4
-     - 2,786
+     - 2,706
      - 35
      - 35
    * - all gates
      - 308
-     - 73,490
-     - 8,706
-     - 6,220
+     - 72,913
+     - 8,188
+     - 6,024
 
-The 11,031 flops that sit behind no gate (the 84,392 flops of ``make synth``
-less the 73,361 behind gates) add about 97,700 thousand flop-edges in
-the same job, eleven times the gated total. In the elaboration of ``make elab`` the largest ungated
-groups are the read master of ``ht_bus`` (1,196 flops), the CCE cache (883),
-the retirement (823) and candidate order (749) of this unit, the pointer table
-and stage registers of ``ht_sclpath`` (576, and the 66 of its fork register), the register file (517) and the
-metric line (506).
+The design holds 83,918 flops by the total that the testbench divides by, so
+11,005 sit behind no gate. They add about 97,500 thousand flop-edges in the
+same job, twelve times the gated total. The total is derived, not measured by a
+full synthesis. It is the 84,392 flops of the last full ``make synth``, which
+ran before the ranks of ``ht_sclrank`` and the bounds of ``ht_sclline`` took
+their present form, less 448 for the eight ranks (``make synth TOP=ht_sclrank``
+keeps 176 flops a rank, and 232 on the RTL of that run) and less 26 for the
+metric line, the net number of register bits removed from its RTL. Unit
+synthesis of ``ht_sclline`` keeps 298 flops, and 308 on the RTL of that run,
+because synthesis had already dropped 16 of the removed bits. The total is
+therefore likely 16 flops low, which moves the enable fraction by about 0.02
+percentage points.
+
+In the elaboration of ``make elab``, counted by the instance that holds each
+register, the largest ungated groups are the read master of ``ht_bus`` (1,305
+flops), its job queue (827), the retirement of this unit (825), the control and
+pass registers of ``ht_sclcore`` (798), the CCE cache (761), ``ht_pmsort``
+(589) and the write master of ``ht_bus`` (559).
 
 Build options
 -------------

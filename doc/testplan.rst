@@ -409,9 +409,10 @@ the memory keeps to the conditions of the job bound.
      - ``target36``
      - The job of ``target36``, whose cycle count is not judged here. The
        enable of every ``ht_clkgate`` is sampled each cycle and weighted by its
-       ``FLOPS`` value. The flops of the synthesis count that sit behind no
-       gate count as enabled in every cycle. The mean fraction from the
-       doorbell to the last write response must be under 25%. Prints
+       ``FLOPS`` value. The flops of the design that sit behind no gate,
+       by the total given under Clock enables of *Houting-SCL search unit*,
+       count as enabled in every cycle. The mean fraction from the doorbell
+       to the last write response must be under 25%. Prints
        ``MEASURE enable_fraction``.
    * - ``abort_depth``
      - ``abort_depth``
