@@ -383,18 +383,13 @@ keep theirs).
      - 8,188
      - 6,024
 
-The design holds 83,918 flops by the total that the testbench divides by, so
-11,005 sit behind no gate. They add about 97,500 thousand flop-edges in the
+The design holds 83,934 flops by the total that the testbench divides by, so
+11,021 sit behind no gate. They add about 97,600 thousand flop-edges in the
 same job, twelve times the gated total. The total is derived, not measured by a
-full synthesis. It is the 84,392 flops of the last full ``make synth``, which
-ran before the ranks of ``ht_sclrank`` and the bounds of ``ht_sclline`` took
-their present form, less 448 for the eight ranks (``make synth TOP=ht_sclrank``
-keeps 176 flops a rank, and 232 on the RTL of that run) and less 26 for the
-metric line, the net number of register bits removed from its RTL. Unit
-synthesis of ``ht_sclline`` keeps 298 flops, and 308 on the RTL of that run,
-because synthesis had already dropped 16 of the removed bits. The total is
-therefore likely 16 flops low, which moves the enable fraction by about 0.02
-percentage points.
+full synthesis. It is the 84,392 flops of the last full ``make synth`` less the
+flops that unit synthesis finds removed since: 448 in the eight ranks
+(``make synth TOP=ht_sclrank`` keeps 176 flops a rank, 232 before) and 10 in
+the metric line (``make synth TOP=ht_sclline`` keeps 298, 308 before).
 
 In the elaboration of ``make elab``, counted by the instance that holds each
 register, the largest ungated groups are the read master of ``ht_bus`` (1,305
