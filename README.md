@@ -235,13 +235,13 @@ an input straight to an output is counted under both inputs and outputs.
 | `ht_crcsel` | full | 39,045 | +730.4 ps | +276.7 ps | +248.5 ps | 0 |
 | `ht_scllane` | reduced | 21,284 | +769.6 ps | +19.4 ps | +17.6 ps | 0 |
 | `ht_sclpay` | full | 31,156 | +1,328.2 ps | +210.6 ps | +210.6 ps | 0 |
-| `ht_sclrank` | full | 4,517 | +1,153.4 ps | +616.2 ps | +19.1 ps | 0 |
+| `ht_sclrank` | full | 5,135 | +780.1 ps | +615.0 ps | +415.8 ps | 0 |
 | `ht_sclseq` | reduced | 4,318 | +1,159.6 ps | +196.2 ps | +196.2 ps | 0 |
-| `ht_sclline` | full | 3,969 | +661.0 ps | −143.7 ps | −143.7 ps | 6 |
-| `ht_sclnode` | full, flat | 55,913 | +400.0 ps | −327.6 ps | +735.0 ps | 225 |
+| `ht_sclline` | full | 3,893 | +716.2 ps | +245.2 ps | +592.3 ps | 0 |
+| `ht_sclnode` | full, flat | 60,619 | +773.0 ps | +374.5 ps | +736.8 ps | 0 |
 
-Only the `ht_pmsort`, `ht_ccecache`, `ht_sclseq` and `ht_sclrank` rows of the
-layout table below ran on the present RTL and constraints. Every other row ran with the earlier budgets of 0.3
+Only the `ht_pmsort`, `ht_ccecache`, `ht_sclseq`, `ht_sclrank` and `ht_sclline`
+rows of the layout table below ran on the present RTL and constraints. Every other row ran with the earlier budgets of 0.3
 of the period outside each port, which the check now refuses, and is the latest
 layout of its unit.
 
@@ -262,9 +262,9 @@ that of the placed core. Each layout ran beside at most one other layout with
 | `ht_ratercv` | small (PE 8, NMAX 128) | 38,217 before placement (60,708 reduced before the finer clock gates) | 4,386 µm² / none before placement | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
 | `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was stopped in detailed routing before it ended | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 before placement | | | | | 26,935 at 80% of the first pass | the first run as a block (M2 to M5) was stopped by the kernel for lack of memory in detailed routing at 12.0 GB, while other builds shared the machine, so it is no finished run | `make pnr PNR_TOP=ht_sclpay` |
-| `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 5,060 | 624 µm² / none | 34.7% | −166.9 / +384.1 ps | +110.7 / +54.4 ps | 1,697, 303, 327, 18, 3, 0 | failed on the present constraints, at WC on 91 endpoints, worst `o_mag[29]` at 1,036 ps against the 869.5 ps that half the period leaves; the run before, with 0.3 of the period outside each port, passed at +45.4 / +666.0 ps setup on 4,313 cells | `make pnr PNR_TOP=ht_sclrank` |
+| `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 5,012 | 610 µm² / none | 30.6% | +250.0 / +566.7 ps | +110.2 / +54.0 ps | 2,068, 418, 334, 5, 0 | passed on the present constraints as a block (M2 to M5), worst `o_mag[5]` leaving the block 619.5 ps after the clock, in 1 hour 16 minutes with 2 threads beside another layout and test builds, at 2.7 GB | `make pnr PNR_TOP=ht_sclrank` |
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,252 | 522 µm² / none | 31.1% | +51.0 / +332.0 ps | +102.8 / +49.8 ps | 1,169, 127, 79, 3, 3, 0 | passed on the present constraints as a block (M2 to M5), with `i_n_log` at 0.2 of the period from `syn/budgets.tcl`, in 22 minutes with 3 threads beside the `ht_sclrank` run | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
-| `ht_sclline` | full | 4,005 | 501 µm² / none | 32% | +278.4 / +640.7 ps | +98.5 / +49.8 ps | 616, 39, 24, 0 | passed as a block (M2 to M5); the first run, routed up to M7, also passed | `make pnr PNR_TOP=ht_sclline` |
+| `ht_sclline` | full | 3,940 | 499 µm² / none | 31.5% | +333.3 / +623.8 ps | +111.4 / +54.5 ps | 513, 35, 6, 0 | passed on the present constraints as a block (M2 to M5), with `i_mu` at 0.2 of the period from `syn/budgets.tcl`, in 42 minutes with 2 threads beside another layout, at 2.0 GB | `make pnr PNR_TOP=ht_sclline` |
 | `ht_sclnode` with 8 `ht_sclrank` blocks | full | 20,521 and 8 blocks before placement (55,216 flat) | 2,341 / 16,180 µm² before placement | 57.9% with the blocks, 183 µm die | −43.2 ps WC after global placement, before timing repair | | | synthesis, floorplan, macro placement, power grid, pin placement and global placement passed on the block-sized die (overflow 0.0995); not run further | `make -C syn stage TOP=ht_sclnode STAGE=3_3_place_gp` |
 | `ht_sclcore` with `ht_sclpath`, the logic of `ht_sclnode` and 19 blocks | reduced (PE 16, NMAX 256) | 32,963 and 19 blocks before placement (263,546 flat) | 3,795 / 105,904 µm² before placement | | | | | synthesis (+244.9 ps before placement) and floorplan passed on abstracts of the blocks from `2_floorplan` | `make pnr PNR_TOP=ht_sclcore PNR_SIZE=reduced` |
 
@@ -321,7 +321,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | cycles of the 36-candidate job, default / base build | at most 22,000 | 8,857 / 8,059 | `make test` (`target36`) |
-| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.18% / 14.56% | `make test` (`enable_fraction`) |
+| mean fraction of flops enabled per cycle over the 36-candidate job, default / base build | under 25% | 14.23% / 14.62% | `make test` (`enable_fraction`) |
 | mean depth at abort on the noise-only job (sigma 1.0 per coded bit, LLR scale 8, 48 candidates of every level), default / base build | under 40% of the information bits at every level | 17.2% / 9.3%; levels 1, 2, 4, 8, 16: 26.3, 11.2, 20.6, 1.3, 6.3% / 16.0, 3.8, 9.9, 1.3, 6.3% | `make test` (`abort_depth`) |
 | mean depth at abort on the 34 noise candidates of the 36-candidate job (sigma 0.5, LLR scale 8), default / base build | under 40% at every level | 34.4% / 26.4%; level 1: 62.2% / 60.0% (missed); levels 2 to 16: 1.0 to 16.7% / 1.0 to 18.1% | `make test` (`abort_depth36`, level 1 in `abort_depth36_level1`) |
 | noise-only candidates detected in those runs | none | 0 | `make test` (`abort_depth`, `abort_depth36`) |
@@ -346,7 +346,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
-| generic Yosys netlist of the default build, `smoke` (N 128, 256 and 512) replayed in Icarus from X, 2,848 cycles | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met | `make xcheck` |
+| generic Yosys netlist of each build replayed in Icarus from X: `smoke` (N 128, 256 and 512; 2,848 / 2,680 cycles) and `both_errors` (a read error, record writes answered with an error, job errors, metric-line and CRC aborts, reruns at list 8 and a second job; 7,790 / 9,916 cycles), default / base build | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met in all four runs | `make xcheck` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles), on the netlist of `make synth TOP=ht_bus` (28,383 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
@@ -361,7 +361,8 @@ which replays every candidate word on check-point traces of the model taken
 with open lines.
 
 The full-design figures of `make synth`, `make gates-top` and `make power` come
-from the present RTL. A full synthesis took 57 minutes here at 3.7 GB,
+from the RTL before the present forms of `ht_sclrank`, `ht_sclnode` and
+`ht_sclline` (see the known issues). A full synthesis took 57 minutes here at 3.7 GB,
 `make gates-top` 31 minutes at 11.1 GB and `make power` 18 minutes at 3.8 GB.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
@@ -380,9 +381,9 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36_level1`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| On the present RTL and constraints `make pnr` has passed `ht_pmsort`, `ht_ccecache` and `ht_sclseq` (reduced) only, and `ht_sclrank` misses setup (below); `ht_bus`, `ht_search`, `ht_crcsel`, `ht_frozen` (small) and `ht_sclline` passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, several of them also on RTL that has changed since (the `o_irq` flop and the `STATUS[4]` timing of the bus registers, the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here, with at most two at once within the machine's memory and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
-| `ht_sclrank` misses setup at the slow corner by 166.9 ps on 91 endpoints in its first layout on the present constraints, worst `o_mag[29]`, which leaves the block 1,036 ps after the clock against the 869.5 ps that half the period allows | `o_mag` comes 13 cells after its flop and goes into the logic of its parent `ht_sclnode`, which times the whole path through the block's model; a split of this boundary from the parent's timing, or a register on `o_mag`, has not been made, and no second run has been made |
-| `ht_sclnode` and `ht_sclcore` have not been laid out in full, and `ht_sclnode` misses the clock after global placement by 43.2 ps on its 183 µm block-sized die (131.4 ps on the earlier 252 µm die), from `o_mag` of an `ht_sclrank` block, which the block's timing model puts about 1,070 ps after the clock | timing repair and routing have not run on the parent; `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
+| On the present RTL and constraints `make pnr` has passed `ht_pmsort`, `ht_ccecache`, `ht_sclseq` (reduced), `ht_sclrank` and `ht_sclline` only; `ht_bus`, `ht_search`, `ht_crcsel` and `ht_frozen` (small) passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, several of them also on RTL that has changed since (the `o_irq` flop and the `STATUS[4]` timing of the bus registers, the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here, with at most two at once within the machine's memory and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
+| The full-design figures of `make synth`, `make gates-top` and `make power` were taken on the RTL before the ranks of `ht_sclrank` were registered in stage 2, the load path of `ht_sclnode` was taken off its lane datapath and `ht_sclline` lost its input-to-output path; the flop total of the enable fraction (83,934) is that run's count less the flops that unit synthesis finds removed | a full synthesis and `make gates-top` cannot run beside a layout, and the layouts of this round took the machine; the changed units pass `make synth` alone, their unit tests, the top-level tests and `make xcheck` on both builds |
+| `ht_sclnode` and `ht_sclcore` have not been laid out in full | `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 38,217 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 1,783 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
@@ -390,9 +391,8 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The input paths of the SC core from `i_upd_parent` kept little margin at synthesis with the earlier port budgets of 0.3 of the period: +38 ps at the reduced size and +20 ps at the small size in the flattened core | the flattened core has not been synthesized with the present constraints, where `i_upd_parent` arrives at 0.2 of the period; a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
 | Some registers that are always loaded before they are read are not reset: the request and check registers of `ht_bus_queue` (`check_*_r`, `req_*_r`, `merged_r`, `rsv_sum_r`, `hdr_r`), the write and read registers of `ht_bus_regs` (`wr_value_r`, `rd_*_r`, `awaddr_r`, `wstrb_r`) and `wlast_r` and `beat_addr_r` of `ht_bus_wrm`, and small tables stay in flops outside a wrapper (the descriptor FIFO of `ht_bus_rdm`, the burst table of `ht_bus_wrm`, the per-slot tables of `ht_bus_queue`) | every one is written before its first read after reset, which the top-level tests and the `regs`, `rdm`, `wrm` and `order` proofs check; the record and statistics queues of the write master are behind `ht_regfile` |
 | The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start, the recovery and table build after the last chunk and the shares of a bus-error candidate are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
-| `ht_sclline` and the flattened `ht_sclnode` miss the clock at synthesis with the present port budgets: −143.7 ps from `i_enable` to `o_stop` and −83.0 ps from `i_mag` in `ht_sclline`, −327.6 ps from `i_load` in `ht_sclnode` (unit table of the Layout section) | their inputs come from logic in `ht_sclcore` (the pass state, the check magnitude mux and the load handshake), so they keep half the period, and the pass state reaches `ht_sclnode` through `o_stop` of `ht_sclline`, one path across three units; a budget from the full-design timing of these boundaries, or a register at one of them, has not been made |
-| Before placement `ht_frozen` (small) keeps +16.3 ps from `i_rd_bank` to `o_crc_init`, `ht_scllane` (reduced) +19.4 / +17.6 ps from inputs / to outputs and `ht_sclrank` +19.1 ps to `o_mag` | margins this thin may go negative in layout; the layouts of these units on the present constraints have not been run |
+| Before placement `ht_frozen` (small) keeps +16.3 ps from `i_rd_bank` to `o_crc_init` and `ht_scllane` (reduced) +19.4 / +17.6 ps from inputs / to outputs | margins this thin may go negative in layout; the layouts of these units on the present constraints have not been run |
 | The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
-| `reset_one_cycle` holds the reset on the candidate stream of `ht_search_order` and the load, recovery and table-build streams of `ht_search_seq`; the record stream of `ht_search_ret` and the pass stream of `ht_search_seq` are never held in its job, and the load stream is not held in the base build, so those rounds fall back to the candidate stream | holding the record stream needs write backpressure or a longer job; the rounds start at offsets from the doorbell taken from a probe of the present RTL, and a timing change may move them all onto the fallback, where the test still passes with less reach |
+| A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, default build; the base build without the load stream), never while its pass stream is held | no port stimulus tried holds the pass stream, which `ht_sclcore` takes in every idle cycle, or the load stream of the base build, whose fetch port takes up to eight requests while the sequencer keeps two open; the test fails if such a pair is held and not reset, and most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
-| `make xcheck` replays one test of the default build only, and in it some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in `smoke` or in 13 other tests replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `both_errors`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); the base build and the other tests are not replayed, to keep the CI stage near 4 minutes |
+| `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
