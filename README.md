@@ -103,13 +103,11 @@ synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage,
 mutants and the X check side by side. Each stage writes its log to `build/ci`, and the logs are
-printed at the end. The last full run on a clean clone with an empty `HOME`,
-held to 5 of the machine's 8 cores (`taskset -c 0-4 .ci/run`) beside a layout,
-took 3,164 seconds. Its lint, elab, formal, coverage, mutants and X check passed,
-and its test stage stopped at the register-header test, which still looked for
-the earlier wording of `STATUS[3]`. After that test was fixed, `make test` alone
-on the same clone passed (88 pytest cases, 207 simulation tests and the 2 listed
-known issues). The longest stage is the mutants, three of which hang their
+printed at the end. The last full run on a clean clone of the present RTL with an empty `HOME`,
+on the machine's 8 cores beside a full synthesis, passed every stage in 1,370
+seconds: 88 pytest cases, 209 simulation tests and the 2 listed known issues,
+44 formal checks, the coverage targets, every mutant row and the four X-check
+runs. The longest stage is the mutants, three of which hang their
 test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
@@ -335,8 +333,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the BLER operating points with the low-SNR words, levels 1 to 16, adaptive list / list 8 alone | reported, not targeted | 48.9 to 68.5% / 42.0 to 72.3% | `make bler` |
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
-| lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.6%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 68 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 94 s of its 600 s limit | `make formal` |
+| lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.9% (1,384 of 1,508 / 969 of 1,010), every cover point hit | `make coverage` |
+| formal checks | every check passes | 44 of 44 passed in the last run (32 proofs, 8 covers, 1 bounded check, 3 structural); the slowest record-order lemma, `order.lasts`, closed in 73 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 83 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 794,518 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,392 / 308 / 73,361; every gate equal to its `FLOPS` value | `make synth` |
