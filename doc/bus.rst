@@ -54,7 +54,9 @@ cycle later.
 A job-done pulse from the write master sets ``DONE`` (and ``ERROR`` when
 flagged) and loads the four statistics registers in the same cycle. The new
 status is ``(status & ~clear) | event``, so an event wins over a clear of the
-same bit. ``o_irq`` is the OR of the enabled status bits.
+same bit. ``o_irq`` comes from a flop loaded with the next status bits, each
+ANDed with its next enable and then ORed, so it always equals the OR of the
+enabled status bits. The flop output is ANDed with ``i_rst_n`` at the port.
 
 Job queue
 ---------

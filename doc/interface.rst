@@ -30,7 +30,7 @@ The block has one clock and one synchronous active-low reset.
    * - ``i_rst_n``
      - in
      - synchronous, active low
-     - resets the whole block
+     - reset
    * - ``i_axil_*``, ``o_axil_*``
      - slave
      - AXI4-Lite, 12-bit address, 32-bit data
@@ -60,14 +60,14 @@ until the handshake, and no valid waits for a ready. The slave accepts
 Reset
 -----
 
-While ``i_rst_n`` is low every valid and ready output of both bus ports is low
-and ``o_irq`` is low, so no transfer is accepted. Reset abandons every
-transaction in flight, so the memory system and the host must be reset with the
-block. Reset empties the job queue, clears the ring registers, the interrupt
-registers and the statistics, and invalidates the decoder tables and the CCE
-cache. One cycle with ``i_rst_n`` low is a complete reset. The first cycle with
-``i_rst_n`` high is an ordinary cycle, in which ``AWREADY``, ``WREADY`` and
-``ARREADY`` of the slave are high.
+One cycle with ``i_rst_n`` low is enough to reset the whole block. While
+``i_rst_n`` is low every valid and ready output of both bus ports is low and
+``o_irq`` is low, so no transfer is accepted. Reset abandons every transaction
+in flight, so the memory system and the host must be reset with the block.
+Reset empties the job queue, clears the ring registers, the interrupt registers
+and the statistics, and invalidates the decoder tables and the CCE cache. The
+first cycle with ``i_rst_n`` high is an ordinary cycle, in which ``AWREADY``,
+``WREADY`` and ``ARREADY`` of the slave are high.
 
 Register map
 ------------
@@ -479,17 +479,27 @@ Interrupt
 
 When a job is done, ``IRQ_STATUS.DONE`` is set, and ``IRQ_STATUS.ERROR`` is set
 too when any record of the job had status bus error or config error or received
-a write response of SLVERR or DECERR. These bits are set, and the statistics
-registers loaded, two cycles after the handshake of the write response of the
-job's last record. Writing one to a status bit clears it. When a clear and a
-new event on the same bit fall in the same cycle, the bit stays set.
+a write response of SLVERR or DECERR. Writing one to a status bit clears it.
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with its
-enable, and it changes in the same cycle as those registers. It rises in the
-cycle in which ``DONE`` reads set, and falls in the cycle in which a clearing
-``IRQ_STATUS`` write or an ``IRQ_ENABLE`` write takes effect. The line is
-driven by a single flop, so it does not pulse when a status bit and its enable
-change on the same edge.
+enable. It is driven by a single flop that changes on the same clock edge as
+``IRQ_STATUS`` and ``IRQ_ENABLE``, so it does not pulse when a status bit and
+its enable change together. The registers and ``o_irq`` take their new values
+at these latencies, counted from the cycle ``h`` of the handshake named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Handshake ``h``
+     - New value from cycle
+   * - job done (``DONE`` set, ``ERROR`` set when due, statistics registers
+       loaded)
+     - write response of the job's last record
+     - ``h`` + 2
+   * - ``IRQ_STATUS`` or ``IRQ_ENABLE`` write
+     - the later of its address and data handshakes
+     - ``h`` + 3, the first cycle of its ``BVALID``
 
 Errors
 ------
@@ -540,8 +550,9 @@ Ordering
        answered SLVERR changed nothing
    * - ``RING_RD`` write while records land
      - a record counts by the handshake rule of section Ring
-   * - ``IRQ_STATUS`` clear in the cycle a job is done
-     - the new event wins, the bit stays set
+   * - ``IRQ_STATUS`` clear whose new value falls in the same cycle as that of
+       a job done on the same bit
+     - the event wins, the bit stays set
    * - ring base or size write in the cycle a job is queued by the doorbell
      - cannot happen, the slave performs one write at a time
 
