@@ -85,7 +85,8 @@ their parent metrics, which are not known to be in order at a fork.
    * - t + 3
      - output
      - ``o_sel_valid``, ``o_sel_fork``, ``o_sel_parent``, ``o_sel_bit``,
-       ``o_sel_live``, ``o_sel_role`` and ``o_pm`` show the selection
+       ``o_sel_live``, ``o_sel_role``, ``o_sel_info`` and ``o_pm`` show the
+       selection
 
 The rank of a child is the number of children that precede it. The pair flags
 describe a strict total order, so the 16 ranks are distinct and no child can be
@@ -95,10 +96,8 @@ placed. No update may arrive in cycles t + 1 and t + 2. An update in cycle t + 3
 already sees the new metrics, although the core waits for the answer of
 ``ht_crcsel`` in the next cycle.
 
-Only one 16-bit compare lies in any stage. The unit synthesis of
-``make synth TOP=ht_pmsort`` (Yosys and OpenSTA on the ASAP7 slow-corner
-libraries, without placement or wires) leaves a worst register-to-register
-setup slack of +762 ps at the 1,739 ps clock period.
+Only one 16-bit compare lies in any stage. The slack of the unit synthesis
+(``make synth TOP=ht_pmsort``) is given in the README, section Layout.
 
 CRC check
 ---------
@@ -270,6 +269,9 @@ every lane, which the core then sends to ``ht_crcsel`` as one batch.
        leaves in increasing leaf order), packed from bit 0
    * - ``o_info_count``
      - ``2^s`` for rate-1 and ``2^s - 1`` for SPC
+   * - ``o_least_mag``
+     - least reliable magnitude of lane 0, registered in cycle t + 2 of the
+       node timing below
 
 A rate-1 node forks ``min(Lmax - 1, 2^s)`` times, on ``q_0`` first. An SPC
 node always issues one plain update first, with ``o_upd_pen0`` equal to

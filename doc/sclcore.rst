@@ -249,10 +249,8 @@ register. The hard decision of a repetition node compares the two sums of its
 chunk, because a repetition node of up to 64 LLRs is read in one chunk when
 ``PE`` is at least 32. At a smaller ``PE`` it compares the two running sums
 after the add, so that register has an add and a compare in series there.
-It is a register-to-register path, so its slack before placement is at least
-the worst register-to-register slack of the flattened core, +367 ps at ``PE``
-16 and +372 ps at ``PE`` 8 (``make synth TOP=ht_sclcore PNR_SIZE=reduced
-FLAT=1`` and ``PNR_SIZE=small``).
+It is a register-to-register path, whose slack at the reduced and small sizes
+is given in the README, section Measured results.
 Updates of ``ht_sclnode`` carry a hard decision of zero.
 
 A rate-1 or SPC node is loaded only when no metric-line check is in flight.
@@ -532,7 +530,8 @@ pass, so the terms below decide which cycles are clocked.
        where a frozen leaf or rate-0 node writes only the stage it clears
    * - ``u_sum.u_part_gate``, ``u_sum.u_sum_gate``
      - group sums (176) and node sums (28, 42 in lane 0)
-     - the node read of a lane that holds a path, and the cycle after it
+     - the read of a rate-0 or repetition node in a lane that holds a path,
+       and the cycle after it (the node sums also in reset)
    * - ``u_pay.g_lane[l].u_gate``
      - payload, 96
      - a fork or node decision writes the lane and the lane holds a path

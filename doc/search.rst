@@ -236,13 +236,13 @@ that it lets through. Each gated group sits behind ``ht_clkgate``.
 
 The enables of this unit open a window, and each gate behind them is clocked
 only in the cycles of that window in which its own flops are loaded. The gates
-of the core are listed in ``doc/sclcore.rst`` and those of the banks in
-``doc/frontend.rst``. During a list-2 pass lanes 2 to 7 are off, and no lane
+of the core are listed in *Decoder core*, section Clock gating, and those of
+the banks in *Front end*. During a list-2 pass lanes 2 to 7 are off, and no lane
 is clocked while no pass runs. The decoder writes no lane once its result is
 offered, so a result held for retirement keeps every lane off. A pass reads
 both banks through ports that need no bank clock (the channel read register of
 ``ht_ratercv`` has its own gate, clocked only when a step at the root stage is
-issued).
+issued and in reset).
 
 Inside the unit the candidate words and the header of each job table, and the
 compare table of the reorder store, are clocked only in the cycles that write
@@ -266,9 +266,10 @@ them.
 
 The flop counts are those of the synthesized netlist. The top bit of the
 candidate count in a header is always zero, and the rerun fields of the list-8
-line words are never read, so both are dropped. The compare table
-has exactly 48 rows of 49 flops, because its rows are written and read through
-decoded slot numbers.
+line words are never read, so both are dropped. The gated part of the compare
+table (RNTI index, ``A``, both CCEs and the signature) has exactly 48 rows of 49
+flops, because its rows are written and read through decoded slot numbers. The
+found flags are reset and sit outside the gate.
 
 ``make gate-use`` counts, for every gate of the block over the job of
 ``target36`` on the default build (8,857 cycles from the doorbell to the last
