@@ -147,10 +147,10 @@ the last run from a clean build directory took 37 minutes with 4 compile jobs.
 
 ## Layout
 
-The full design has about 810,000 cells before placement, far past the 40,000
-cells up to which a block is laid out whole, so `make pnr` lays out one unit at
-a time from the same `syn/config.mk` and `syn/constraint.sdc`. The check in
-`syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
+The full design (its cell count of `make synth` is under Measured results) is
+far past the 40,000 cells up to which a block is laid out whole, so `make pnr`
+lays out one unit at a time from the same `syn/config.mk` and
+`syn/constraint.sdc`. The check in `syn/pnr/check_pnr.py` passes a unit when every signal net has a wire, the
 detailed router leaves no violation (its metrics and `5_route_drc.rpt` must
 agree), and setup and hold slack are not negative at the slow (WC) and fast
 (BC) corners with extracted parasitics. A path between two units laid out
@@ -166,9 +166,9 @@ unit past 40,000 cells is laid out at a reduced size, which reads a copy of
 `rtl/ht_pkg.sv` in the unit's build folder (`build/syn_<unit>_<size>`).
 `PNR_SIZE=reduced` sets PE 16 and NMAX 256, and `PNR_SIZE=small` sets PE 8 and
 NMAX 128, the smallest NMAX that carries a level-1 code. LIST stays 8 at both.
-`ht_frozen` (26,302 cells small, 36,168 reduced) and `ht_ratercv` (39,607
-small, 60,708 reduced) are laid out at the small size, where a run ends within
-about two hours here, and `ht_scllane` and `ht_sclseq` at the reduced size.
+`ht_frozen` and `ht_ratercv` are laid out at the small size, where a run ends
+within about two hours here, and `ht_scllane` and `ht_sclseq` at the reduced
+size. Their cell counts are in the tables below.
 `ht_frozen` streams the positions below NMAX of the 512-entry reliability
 sequence in sequence order, and `ht_ratercv` writes its sub-block runs for every
 N from 128 up to NMAX. `make test` runs both units at the small size as well
@@ -211,7 +211,7 @@ the unit's build folder, and the utilization drops. The spare places let the pin
 placer put each pin on the part of the edge nearest its cells. Of the units in
 the table only `ht_scllane` needs the larger die (5,399 port bits, a 158 µm
 die). Every other unit has at least three times the places its port bits need,
-so its die is the one of its earlier layout. A parent's die is sized from its
+so its die is sized by utilization alone. A parent's die is sized from its
 blocks instead. Each block counts at its own footprint widened by half of
 `MACRO_PLACE_CHANNEL` (10 µm) on every side, the parent's own cells fill the
 rest at 30%, and the die grows further only for the port bits.
@@ -241,9 +241,10 @@ an input straight to an output is counted under both inputs and outputs.
 | `ht_sclnode` | full, flat | 60,619 | +773.0 ps | +374.5 ps | +736.8 ps | 0 |
 
 Only the `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq`, `ht_sclrank` and
-`ht_sclline` rows of the layout table below ran on the present RTL and constraints. Every other row ran with the earlier budgets of 0.3
-of the period outside each port, which the check now refuses, and is the latest
-layout of its unit.
+`ht_sclline` rows of the layout table below ran on the present RTL and
+constraints. The `ht_ratercv` row gives synthesis figures, and every other row
+is the latest run of its unit, made with port budgets of 0.3 of the period
+outside each port, which the check refuses (see Known issues).
 
 Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
@@ -286,15 +287,14 @@ final `5_route_drc.rpt`, which is empty for every unit that passed. No run
 logged a pin without access points (DRT-0073), and global routing ended with no
 overflow.
 
-The first finished run of `ht_bus` met every check but hold, by -14.3 ps at WC
-and -25.5 ps at BC on 32 and 33 endpoints. All of them are data pins of the
-job-queue RAM macro (`fakeram7_256x32`), whose library hold time is 50 ps and
-whose clock arrives through the tree about 28 ps after the flops that drive
-them. Hold repair after global route had found no violation, and the extracted
-parasitics of the routed nets took that margin away. `syn/config.mk` now
-repairs hold to 50 ps (`HOLD_SLACK_MARGIN`), and the second run passed.
-`ht_pmsort` and `ht_ccecache` were run again with it and passed. At 5 µm the macro halo kept the 84 µm tall RAM of
-`ht_ccecache` out of its core (MPL-0006), so it is 2 µm.
+`syn/config.mk` repairs hold to 50 ps (`HOLD_SLACK_MARGIN`). Without that
+margin `ht_bus` met hold after global route and missed it with the extracted
+parasitics of the routed nets, by -14.3 ps at WC and -25.5 ps at BC on 32 and 33
+endpoints, all of them data pins of the job-queue RAM macro
+(`fakeram7_256x32`), whose library hold time is 50 ps and whose clock arrives
+through the tree about 28 ps after the flops that drive them. The macro halo is
+2 µm, because at 5 µm the 84 µm tall RAM of `ht_ccecache` does not fit its core
+(MPL-0006).
 
 ## Code construction and py3gpp
 
