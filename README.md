@@ -347,7 +347,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
 | generic Yosys netlist of each build replayed in Icarus from X: `smoke` (N 128, 256 and 512; 2,848 / 2,680 cycles) and `both_errors` (a read error, record writes answered with an error, job errors, metric-line and CRC aborts, reruns at list 8 and a second job; 7,790 / 9,916 cycles), default / base build | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met in all four runs | `make xcheck` |
-| `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles), on the netlist of `make synth TOP=ht_bus` (28,383 cells, 5,373 flops, +838 ps), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from X and from a random state of every flop | `make gates` |
+| `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles, 10 in reset), on the netlist of `make synth TOP=ht_bus` (28,506 cells, 5,374 flops, worst slack +470.6 ps, +866.8 ps register to register), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from a random state of every flop (20 s of simulation); not met from X, where 49,386 samples of control outputs are unknown from cycle 726 on (21 s of simulation, see the known issues) | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
 
@@ -396,3 +396,4 @@ there too and reported by `make formal` without failing it; none is listed now.
 | A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, default build; the base build without the load stream), never while its pass stream is held | no port stimulus tried holds the pass stream, which `ht_sclcore` takes in every idle cycle, or the load stream of the base build, whose fetch port takes up to eight requests while the sequencer keeps two open; the test fails if such a pair is held and not reset, and most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
 | `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
+| `make gates` fails from X on the present `ht_bus` netlist. `o_axi_wvalid` is unknown from cycle 726 of `target36`, where the RTL asserts it for the first record beat, `o_axi_awvalid` from cycle 729 and `o_rec_ready` from cycle 730, with 49,386 unknown samples and no mismatch in all. The run from a random state of every flop matches the RTL on every output | `pos_r[4]` of `ht_bus_wrm` stays X through reset in the run from X. Synthesis built its next state as NOR2(AOI21(..., `pos_r[4]`), OA211(..., `pos_r[4]`, ...)), which is 0 in reset for either value of `pos_r[4]` but X in a zero-delay simulation. The ring limits of the write master go unknown after reset, and the length of the first burst with them. The earlier netlist of 28,383 cells passed, and neither the RTL nor the testbench has been changed for this |
