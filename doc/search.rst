@@ -384,13 +384,9 @@ keep theirs).
      - 8,188
      - 6,024
 
-The design holds 83,934 flops by the total that the testbench divides by, so
-11,021 sit behind no gate. They add about 97,600 thousand flop-edges in the
-same job, twelve times the gated total. The total is derived, not measured by a
-full synthesis. It is the 84,392 flops of the last full ``make synth`` less the
-flops that unit synthesis finds removed since: 448 in the eight ranks
-(``make synth TOP=ht_sclrank`` keeps 176 flops a rank, 232 before) and 10 in
-the metric line (``make synth TOP=ht_sclline`` keeps 298, 308 before).
+The netlist of the full ``make synth`` holds 83,934 flops, the total that the
+testbench divides by, so 11,021 sit behind no gate. They add about 97,600
+thousand flop-edges in the same job, twelve times the gated total.
 
 In the elaboration of ``make elab``, counted by the instance that holds each
 register, the largest ungated groups are the read master of ``ht_bus`` (1,305

@@ -1,7 +1,6 @@
 package ht_tb_gates_pkg;
 
-  // flops of the full design, 72,913 of them behind the gates: the make synth count less the
-  // flops that unit synthesis of ht_sclrank and ht_sclline finds removed since that run
+  // flops of the full design in make synth, 72,913 of them behind the gates
   localparam longint SYNTH_FLOPS = 83_934;
 
   // sums over every clock gate

@@ -336,10 +336,10 @@ build (`default.*`) and on the build without cache and adaptive list
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.9% (1,384 of 1,508 / 969 of 1,010), every cover point hit | `make coverage` |
 | formal checks | every check passes | 44 of 44 passed in the last run (32 proofs, 8 covers, 1 bounded check, 3 structural); the slowest record-order lemma, `order.lasts`, closed in 73 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 83 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
-| cells, full design before placement | | 794,518 | `make synth` |
-| flip-flops / clock gates / flops behind the gates | | 84,392 / 308 / 73,361; every gate equal to its `FLOPS` value | `make synth` |
-| cell area / macro area | | 100,758 µm² / 3,160 µm² | `make synth` |
-| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs (half the period outside each port) | no negative slack | +468.0 / +500.6 / +497.0 ps, no failing endpoint | `make synth` |
+| cells, full design before placement | | 792,153 | `make synth` |
+| flip-flops / clock gates / flops behind the gates | | 83,934 / 308 / 72,913; every gate equal to its `FLOPS` value | `make synth` |
+| cell area / macro area | | 100,432 µm² / 3,160 µm² | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs (half the period outside each port) | no negative slack | +514.0 / +531.2 / +483.2 ps, no failing endpoint | `make synth` |
 | worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs, with the earlier port budgets of 0.3 of the period outside each port | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
