@@ -346,8 +346,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
 | generic Yosys netlist of each build replayed in Icarus from X: `smoke` (N 128, 256 and 512; 2,848 / 2,680 cycles) and `both_errors` (a read error, record writes answered with an error, job errors, metric-line and CRC aborts, reruns at list 8 and a second job; 7,790 / 9,916 cycles), default / base build | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met in all four runs | `make xcheck` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles, 10 in reset), on the netlist of `make synth TOP=ht_bus` (28,506 cells, 5,374 flops, worst slack +470.6 ps, +866.8 ps register to register), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from a random state of every flop (20 s of simulation); not met from X, where 49,386 samples of control outputs are unknown from cycle 726 on (21 s of simulation, see the known issues) | `make gates` |
-| power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
-| energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
+| power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.25 / 27.79 mW | `make power` |
+| energy of that job, slow / fast corner | reported, not targeted | 311.8 / 428.1 nJ | `make power` |
 
 The layout figures of `make pnr` are in the table of the Layout section.
 
@@ -367,8 +367,8 @@ The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The
 activity is a SAIF of the RTL simulation from the doorbell to the end of the
 job, mapped onto the netlist by register name. It sets the clock pins of all
-84,392 flops and the outputs of 84,343 of them, and OpenSTA propagates the
-rest. In a mean cycle of that job 14.19% of the flops are clocked.
+83,934 flops and the outputs of 83,885 of them, and OpenSTA propagates the
+rest. In a mean cycle of that job 14.23% of the flops are clocked.
 
 ## Known issues
 
