@@ -2,8 +2,9 @@ Houting-SCL formal checks
 =========================
 
 ``make formal`` runs SymbiYosys on the bus ports, on the record path, on the
-progress of the bus masters and of decoding, on the ranking of a node decoder
-lane, and checks the netlists of the bus masters and the register slave for
+progress of the bus masters and of decoding, on the pass handshake between the
+search sequencer and the decoder, on the ranking of a node decoder lane, and
+checks the netlists of the bus masters and the register slave for
 combinational paths. Each proof has its own harness in ``formal/``, which
 drives the inputs of the units under proof, states the environment as
 assumptions and checks the properties as immediate assertions with registered
@@ -276,6 +277,24 @@ Checks
      - cover
      - 16
      - pass
+   * - ``pass.adaptive``
+     - ``ht_search_seq``, ``ht_sclcore``, adaptive list
+     - decode
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``pass.base``
+     - ``ht_search_seq``, ``ht_sclcore``, list 8 alone
+     - decode
+     - prove, k-induction
+     - 2
+     - pass
+   * - ``pass.reach``
+     - ``ht_search_seq``, ``ht_sclcore``
+     - decode
+     - cover
+     - 16
+     - pass
    * - ``decode.step``
      - ``ht_sclcore``, ``ht_sclseq``, ``ht_sclpath``, ``ht_sclnode``,
        ``ht_pmsort``, ``ht_crcsel``
@@ -341,7 +360,7 @@ Checks
 ``regs``, ``wrm``, ``retire``, ``wrm.gap``, ``wrm.record``, the read-master
 lemmas (``rdm.queues``, ``rdm.beats``, ``rdm.slots``, ``rdm.owed`` and
 ``rdm.sum``), ``rdm.gap``, ``candidate.adaptive``, ``candidate.base``,
-``decode.step``, ``decode64.step`` and ``rank.hold`` are proved for every
+``pass.adaptive``, ``pass.base``, ``decode.step``, ``decode64.step`` and ``rank.hold`` are proved for every
 trace. ``rdm`` is proved for every trace given the read-master lemmas, and
 ``order.gate`` given the write-master lemmas that ``wrm`` proves.
 ``decode.info`` and ``decode64.info`` are proved for every trace given the
@@ -956,6 +975,23 @@ configuration or bus-error record takes the store port, which the retirement
 share covers. ``candidate.reach`` shows a rerun candidate that uses all 4
 cycles (cycle 10). ``a_handoff_bound`` at the end of ``ht_search_seq`` checks
 the same count in simulation. The three checks take a few seconds each.
+
+``pass.adaptive`` and ``pass.base`` prove that the pass stream from
+``ht_search_seq`` to ``ht_sclcore`` is never held, so that a pass is never
+offered to a core that is not ready, in every cycle after the first, reset
+cycles included. ``formal/fv_pass.sv`` connects the two units as the top level
+does. ``ht_sclseq``, ``ht_sclpath``, ``ht_sclnode`` and ``ht_sclline`` are cut
+to free outputs, every other input of both units is free and reset may come in
+any cycle, so the proof holds for any behavior of the tree walk, the sorter,
+the CRC unit and the other streams of the sequencer. The assertions of the two
+units are removed, because those inputs are free. The lemmas state that the
+core is idle exactly while the sequencer has no pass in it, shows its result
+exactly in ``S_RESULT`` and is ready while idle except in the first cycle after
+reset, when no pass is offered. ``pass.reach`` shows a rerun pass taken (cycle
+9). The property also runs as an assertion at the end of ``ht_top``. Each check
+takes about a second. With the core made not ready in the cycle after its
+result is taken, ``pass.adaptive`` fails its induction and ``pass.base`` still
+passes, since without the adaptive list no pass is offered in that cycle.
 
 In simulation the testbench watchdog ends every test that runs past its
 limit, and every job of the tests that set up the memory for the job bound,

@@ -560,6 +560,9 @@ module ht_top
       pass_valid && pass_ready |-> !(rc_busy_r && rc_bank_r == pass_cfg.bank)
       && !(build_busy_r && build_bank_r == pass_cfg.bank));
 
+  // a pass is offered only to an idle core, which is ready for it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_valid |-> pass_ready);
+
   // the decoder never reads the channel bank that recovery is writing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ch_rd_en |-> !(rc_busy_r && rc_bank_r == ch_rd_bank));
