@@ -785,22 +785,27 @@ one reset, so ``reset_mid_job`` covers the reset of every clock domain.
    * - ``reset_one_cycle_streams``
      - ``ratematch``, then ``smoke``
      - A reset of exactly one rising edge on every pair of ``reset_one_cycle``
-       that a stimulus at the ports can hold, one round each, in the order of
-       that list. The candidate, load and table-build streams are held by the
+       that can be held, one round each, in the order of that list. The
+       candidate, load and table-build streams are held by the
        five-candidate job on the memory of the job bound, the recovery stream
        by read data stalled from the doorbell on, and the record stream by a
        second copy of the job queued behind the first with the write address
-       and data channels stalled. A round fails when its pair is not held
-       within 20,000 cycles of the doorbell or before the job ends, and the log
-       names the pair held at every reset. The release and the checks after it
-       are those of ``reset_one_cycle``, and after every reset ``smoke`` runs
-       at the same base with other LLRs and is checked record for record.
-       Pairs that cannot be held from the ports get no round, and the test
-       fails if one of them is held in any cycle. The pass stream is such a
-       pair in both builds, because ``ht_search_seq`` offers a pass only to an
-       idle core, which takes it at once. The load stream is one in the build
-       without cache and adaptive list, because the fetch port takes eight
-       requests and the sequencer keeps at most two loads open.
+       and data channels stalled. In the build without cache and adaptive
+       list the fetch port takes every load outside reset, because it takes
+       eight requests and the sequencer keeps at most two loads open, but
+       reset clears its ready. The load round of that build therefore asserts
+       reset in a cycle in which a load is offered, so the load is held at the
+       reset edge. A round fails when its pair is not held (or, for that load
+       round, not offered) within 20,000 cycles of the doorbell or before the
+       job ends, or when it is not held at the reset edge, and the log names
+       the pair held at every reset. The release and the checks after it are
+       those of ``reset_one_cycle``, and after every reset ``smoke`` runs at
+       the same base with other LLRs and is checked record for record. The
+       pass stream gets no round in either build, because ``ht_search_seq``
+       offers a pass only to an idle core, which is ready until it takes it
+       (proved by ``pass.adaptive`` and ``pass.base``). The test fails if the
+       pass stream, or the load stream of the build without cache, is held in
+       any cycle outside reset.
    * - ``bound48``
      - ``bound48``
      - 48 noiseless DCIs sent to an RNTI that differs from a monitored one

@@ -458,6 +458,7 @@ localparam logic [AXI_ADDR_W-1:0] RESET_BASE = 40'h00_0040_0000;
 
 logic [PAIRS-1:0] pairs_held;
 logic [PAIRS-1:0] pairs_at_edge;
+logic load_offered;
 
 `ifndef HT_NETLIST
 assign pairs_held = {
@@ -468,9 +469,11 @@ assign pairs_held = {
   u_dut.u_search.u_ret.o_rec_valid && !u_dut.u_search.u_ret.i_rec_ready,
   u_dut.u_search.u_order.o_cand_valid && !u_dut.u_search.u_order.i_cand_ready
 };
+assign load_offered = u_dut.u_search.u_seq.o_load_valid;
 `else
 // the flat netlist has none of these nets
-assign pairs_held = '0;
+assign pairs_held   = '0;
+assign load_offered = 1'b0;
 `endif
 
 always @(posedge clk) pairs_at_edge <= pairs_held;
@@ -638,21 +641,28 @@ always @(posedge clk) begin
   end
 end
 
-// Pairs that no stimulus at the ports can hold are watched instead of reset on. The pass stream
-// is one, because ht_search_seq offers a pass only to an idle core, which takes it at once. Without
-// the cache the load stream is another, because the fetch port takes eight requests and the
-// sequencer keeps at most two loads open.
+// The pass stream is never held, because ht_search_seq offers a pass only to an idle core, which
+// is ready until it takes it, so it gets no round and is watched instead. Without the cache the
+// load stream is held only in reset, because the fetch port takes eight requests and the
+// sequencer keeps at most two loads open, but reset clears o_fetch_ready. Its round therefore
+// resets in a cycle with a load offered, and the test still fails if it is held outside reset.
 function automatic bit stream_reachable(int pair);
-  if (pair == PAIR_PASS) return 1'b0;
-  if (pair == PAIR_LOAD && !CACHE_EN) return 1'b0;
-  return 1'b1;
+  return pair != PAIR_PASS;
 endfunction
 
-// one round for every pair that the ports can hold, each with the stimulus that holds it: a
-// second job behind the first and the write address and data channels stalled for the record
-// stream, read data stalled for the recovery stream, and the plain memory of the job bound for
-// the others. After every reset the second job of the vector list runs at the same base with other
-// LLRs and is checked record for record.
+function automatic bit stream_held_by_reset(int pair);
+  return pair == PAIR_LOAD && !CACHE_EN;
+endfunction
+
+function automatic bit stream_watched(int pair);
+  return !stream_reachable(pair) || stream_held_by_reset(pair);
+endfunction
+
+// one round for every pair that can be held, each with the stimulus that holds it: a second job
+// behind the first and the write address and data channels stalled for the record stream, read
+// data stalled for the recovery stream, and the plain memory of the job bound for the others.
+// After every reset the second job of the vector list runs at the same base with other LLRs and
+// is checked record for record.
 task automatic test_reset_one_cycle_streams(output string why);
   job_c list[$];
   job_c after[$];
@@ -707,15 +717,18 @@ task automatic test_reset_one_cycle_streams(output string why);
     held = 1'b0;
     while (!held && env.jobs_done == 0 && tbif.cycle - doorbell_cycle < STREAM_LIMIT) begin
       @(negedge clk);
-      held = pairs_held[pair];
+      held = stream_held_by_reset(pair) ? load_offered : pairs_held[pair];
     end
     if (!held) begin
       tb_error($sformatf(
-               "%s: %s not held in the %0d cycles after the doorbell%s",
+               "%s: %s not %s in the %0d cycles after the doorbell%s",
                what,
                pair_name(
                    pair
                ),
+               stream_held_by_reset(
+                   pair
+               ) ? "offered" : "held",
                tbif.cycle - doorbell_cycle,
                (env.jobs_done != 0) ? ", the job ended first" : ""
                ));
@@ -733,11 +746,11 @@ task automatic test_reset_one_cycle_streams(output string why);
 
   unheld = "";
   for (int pair = 0; pair < PAIRS; pair++) begin
-    if (stream_reachable(pair)) continue;
+    if (!stream_watched(pair)) continue;
     unheld = {unheld, (unheld == "") ? "" : ", ", pair_name(pair)};
     if (stream_held_cycles[pair] != 0)
       tb_error($sformatf(
-               "%s held for %0d cycles, the test takes it as never held and gives it no round",
+               "%s held for %0d cycles outside reset, which the test takes as impossible",
                pair_name(
                    pair
                ),
@@ -745,7 +758,8 @@ task automatic test_reset_one_cycle_streams(output string why);
                ));
   end
   $display("%s: %0d resets, at %s", test_name, rounds, hit);
-  if (unheld != "") $display("%s: never held in the whole test: %s", test_name, unheld);
+  if (unheld != "")
+    $display("%s: never held outside reset in the whole test: %s", test_name, unheld);
 endtask
 
 // longest job at the memory limits of the job bound
