@@ -336,7 +336,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.6%, every cover point hit | `make coverage` |
-| formal checks | every check passes | 41 of 41 passed in the last run (31 proofs, 7 covers, 3 structural); the slowest record-order lemma, `order.ends`, closed in 68 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 94 s of its 600 s limit | `make formal` |
+| formal checks | every check passes | 41 of 41 passed in the last full run (31 proofs, 7 covers, 3 structural), and the three `pass` checks added since pass when run alone (`formal/run_formal.py --only '^pass'`); the slowest record-order lemma, `order.ends`, closed in 68 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 94 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 794,518 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 84,392 / 308 / 73,361; every gate equal to its `FLOPS` value | `make synth` |
@@ -393,6 +393,6 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start, the recovery and table build after the last chunk and the shares of a bus-error candidate are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
 | Before placement `ht_frozen` (small) keeps +16.3 ps from `i_rd_bank` to `o_crc_init` and `ht_scllane` (reduced) +19.4 / +17.6 ps from inputs / to outputs | margins this thin may go negative in layout; the layouts of these units on the present constraints have not been run |
 | The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
-| A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, default build; the base build without the load stream), never while its pass stream is held | no port stimulus tried holds the pass stream, which `ht_sclcore` takes in every idle cycle, or the load stream of the base build, whose fetch port takes up to eight requests while the sequencer keeps two open; the test fails if such a pair is held and not reset, and most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
+| A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, both builds), never while its pass stream is held | the pass stream cannot be held, because `ht_search_seq` offers a pass only while no pass is offered or in the core (`first_launch`, or the take of a result that is rerun) and `ht_sclcore` is ready in every cycle of `S_IDLE` but the first after reset, which `pass.adaptive` and `pass.base` prove; in the base build the load stream is held only by the reset itself, because the fetch port takes eight requests while the sequencer keeps two open, but reset clears its ready, so that round resets in a cycle with a load offered; most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
 | `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
