@@ -391,7 +391,6 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The formal job bound is proved share by share at reduced sizes | the pass bound is proved at N = 32 and 64 and taken by hand from the proved step cycles at full size, where the simulations check it on every pass; the job start, the recovery and table build after the last chunk and the shares of a bus-error candidate are allowances that are not proved; the burst, ring and error checks of both masters, the result gate and the record order through retirement and the write master are proved by induction (`doc/formal.rst`) |
 | Before placement `ht_frozen` (small) keeps +16.3 ps from `i_rd_bank` to `o_crc_init` and `ht_scllane` (reduced) +19.4 / +17.6 ps from inputs / to outputs | margins this thin may go negative in layout; the layouts of these units on the present constraints have not been run |
 | The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
-| A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, both builds), never while its pass stream is held | the pass stream cannot be held, because `ht_search_seq` offers a pass only while no pass is offered or in the core (`first_launch`, or the take of a result that is rerun) and `ht_sclcore` is ready in every cycle of `S_IDLE` but the first after reset, which `pass.adaptive` and `pass.base` prove; in the base build the load stream is held only by the reset itself, because the fetch port takes eight requests while the sequencer keeps two open, but reset clears its ready, so that round resets in a cycle with a load offered; most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
 | `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
 | `make gates` fails from X on the present `ht_bus` netlist. `o_axi_wvalid` is unknown from cycle 726 of `target36`, where the RTL asserts it for the first record beat, `o_axi_awvalid` from cycle 729 and `o_rec_ready` from cycle 730, with 49,386 unknown samples and no mismatch in all. The run from a random state of every flop matches the RTL on every output | `pos_r[4]` of `ht_bus_wrm` stays X through reset in the run from X. Synthesis built its next state as NOR2(AOI21(..., `pos_r[4]`), OA211(..., `pos_r[4]`, ...)), which is 0 in reset for either value of `pos_r[4]` but X in a zero-delay simulation. The ring limits of the write master go unknown after reset, and the length of the first burst with them. The earlier netlist of 28,383 cells passed, and neither the RTL nor the testbench has been changed for this |
