@@ -139,7 +139,7 @@ build swaps `ht_top` for the netlist with the define `HT_NETLIST`. The reset
 check from X runs in Icarus on the netlist of the flow with the Verilog models
 of the ASAP7 cells, because Verilator has no X state. On the full netlist the
 flattening needs about 10 GB of memory and the Verilator build about 11 GB, and
-the last run from a clean build directory took 37 minutes with 4 compile jobs.
+the last run from a clean build directory took 19 minutes with 4 compile jobs.
 `GATES_TOP_TESTS` holds `smoke` alone, which finds DCIs at two payload sizes
 (A = 40 at level 2 and A = 70 at level 8) among candidates of A = 20 to 70.
 
@@ -342,8 +342,8 @@ build (`default.*`) and on the build without cache and adaptive list
 | worst setup slack at 1,739 ps, slow corner, before placement, full design, register to register / from inputs / to outputs (half the period outside each port) | no negative slack | +514.0 / +531.2 / +483.2 ps, no failing endpoint | `make synth` |
 | worst setup slack of the flattened core at the reduced size (PE 16, NMAX 256, 263,546 cells) / small size (PE 8, NMAX 128, 182,720 cells), register to register / from inputs / to outputs, with the earlier port budgets of 0.3 of the period outside each port | no negative slack | +367 / +38 / +325 ps; +372 / +20 / +328 ps; no failing endpoint, every gate equal to its `FLOPS` value | `make synth TOP=ht_sclcore PNR_SIZE=reduced FLAT=1`, `PNR_SIZE=small` |
 | slack of the hard decision of a repetition node below PE 32, where its running sum and compare share a register stage, reduced / small size | no negative slack | at least +367 / +372 ps, the worst register-to-register slack of those runs | same targets |
-| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
-| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
+| full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (2.4 s of simulation) | `make gates-top` |
+| full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (46.3 s of simulation) | `make gates-top` |
 | generic Yosys netlist of each build replayed in Icarus from X: `smoke` (N 128, 256 and 512; 2,848 / 2,680 cycles) and `both_errors` (a read error, record writes answered with an error, job errors, metric-line and CRC aborts, reruns at list 8 and a second job; 7,790 / 9,916 cycles), default / base build | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met in all four runs | `make xcheck` |
 | `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles, 10 in reset), on the netlist of `make synth TOP=ht_bus` (28,506 cells, 5,374 flops, worst slack +470.6 ps, +866.8 ps register to register), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from a random state of every flop (20 s of simulation); not met from X, where 49,386 samples of control outputs are unknown from cycle 726 on (21 s of simulation, see the known issues) | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.25 / 27.79 mW | `make power` |
@@ -358,10 +358,8 @@ low-SNR words of `doc/interface.rst` were chosen by `dv/bler/line_study.py`,
 which replays every candidate word on check-point traces of the model taken
 with open lines.
 
-The full-design figures of `make synth`, `make gates-top` and `make power` come
-from the RTL before the present forms of `ht_sclrank`, `ht_sclnode` and
-`ht_sclline` (see the known issues). A full synthesis took 57 minutes here at 3.7 GB,
-`make gates-top` 31 minutes at 11.1 GB and `make power` 18 minutes at 3.8 GB.
+A full synthesis took 40 minutes here at 3.7 GB beside a CI run, `make gates-top`
+19 minutes at 11.1 GB and `make power` 5 minutes at 3.8 GB beside each other.
 
 The power figures come from the unplaced netlist, so nets carry pin capacitance
 only and there is no clock tree, which understates switching power. The
@@ -380,7 +378,6 @@ there too and reported by `make formal` without failing it; none is listed now.
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36_level1`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
 | On the present RTL and constraints `make pnr` has passed `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq` (reduced), `ht_sclrank` and `ht_sclline` only; `ht_bus`, `ht_crcsel` and `ht_frozen` (small) passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, several of them also on RTL that has changed since (the `o_irq` flop and the `STATUS[4]` timing of the bus registers, the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here, with at most two at once within the machine's memory and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
-| The full-design figures of `make synth`, `make gates-top` and `make power` were taken on the RTL before the ranks of `ht_sclrank` were registered in stage 2, the load path of `ht_sclnode` was taken off its lane datapath and `ht_sclline` lost its input-to-output path; the flop total of the enable fraction (83,934) is that run's count less the flops that unit synthesis finds removed | a full synthesis and `make gates-top` cannot run beside a layout, and the layouts of this round took the machine; the changed units pass `make synth` alone, their unit tests, the top-level tests and `make xcheck` on both builds |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full | `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
