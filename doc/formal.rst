@@ -468,9 +468,10 @@ last record to the errors of the open jobs. Its invariants have no assertion of
 their own in the RTL. ``wrm`` runs at the small package, where the ring holds
 at most 128 records and still wraps and crosses 4 KB lines. It runs on
 bitwuzla. With yices it did not finish in 240 seconds, and at induction length
-1 bitwuzla took 126 seconds alone. In the last run of ``make formal`` with 3
-jobs ``rdm`` took 15 seconds, ``wrm`` 47 and ``order.gate`` 1, against a limit
-of 240 seconds each, and the whole target took 3 minutes 23 seconds.
+1 bitwuzla took 126 seconds alone. In the last full run of ``make formal``,
+with 2 jobs on a machine shared with two layout runs, ``rdm`` took 8 seconds,
+``wrm`` 22 and ``order.gate`` 1, against a limit of 240 seconds each, and the
+whole target took 3 minutes 25 seconds.
 
 Records
 -------
@@ -579,11 +580,12 @@ assertion of their own in the RTL.
        was started and has all its records written
      - ``order.done``
 
-The ``order`` proofs of the lemmas and of the records run on bitwuzla. In a
-run of ``make formal`` with 2 jobs on a machine shared with two layout runs,
-``order.ends`` took 115 seconds, ``order.lasts`` 68 and the other ``order``
-checks 1 to 27 seconds each, against the limit of 240 seconds, and the whole
-target took 7 minutes 11 seconds. Burst ends computed from the burst lengths
+The ``order`` proofs of the lemmas and of the records run on bitwuzla. In the
+last full run of ``make formal``, with 2 jobs beside two layout runs,
+``order.lasts`` took 29 seconds, ``order.ends`` 23 and the other ``order``
+checks 1 to 18 seconds each, against the limit of 240 seconds. In an earlier
+run under the same load ``order.ends`` took 115 seconds and ``order.lasts`` 68,
+and the whole target took 7 minutes 11 seconds. Burst ends computed from the burst lengths
 rather than kept made ``order.lasts`` and ``order.marks`` run past 240
 seconds. A single induction over all lemmas,
 with the results of every candidate kept and compared in every FIFO slot, gave
@@ -803,12 +805,11 @@ induction length 1, and ``rdm.gap`` and ``rdm.gap_reach`` assume all of them.
 
 The read-master proofs run at full size, with eight descriptors, four bursts in
 flight, requests of up to 16 CCEs and 40-bit addresses. ``rdm.sum`` runs on
-boolector, ``rdm`` on yices and the other proofs on bitwuzla. In the run of
-``make formal`` with
-3 jobs ``rdm.beats`` took 2 seconds, ``rdm.slots`` 6, ``rdm.owed`` 21,
-``rdm.sum`` 2, ``rdm.queues`` 3 and ``rdm.gap`` 3, against a limit of 240
-seconds each, and ``wrm.gap`` took 16 seconds and ``wrm.record`` 50 against
-480. An earlier form of these lemmas summed the lengths of the later
+boolector, ``rdm`` on yices and the other proofs on bitwuzla. In the last
+full run of ``make formal``, ``rdm.beats`` took 1 second, ``rdm.slots`` 4,
+``rdm.owed`` 11, ``rdm.sum`` 1, ``rdm.queues`` 1 and ``rdm.gap`` 1, against a
+limit of 240 seconds each, and ``wrm.gap`` took 9 seconds and ``wrm.record`` 27
+against 480. An earlier form of these lemmas summed the lengths of the later
 loaded descriptors over a window that moves with the pointers. Its induction
 step did not finish in the 240 seconds, nor in 8 minutes alone. The slot counts
 make each step change one or two terms at known slots. Bitwuzla did not close
@@ -952,12 +953,11 @@ minutes with yices or boolector, so it runs on bitwuzla like the info checks.
 is budgeted at 12 cycles rather than 13, or when the credit runs one leaf
 ahead of the count.
 
-In a run of ``make formal`` with two jobs beside a layout run, ``decode.step``
-took 27 seconds, ``decode.info`` 30, ``decode.pass`` 28, ``decode.reach`` 79,
-``decode64.step`` 35, ``decode64.info`` 36 and ``decode64.pass`` 66, and the
-whole target took 4 minutes 39 seconds. In separate runs on the same busy machine,
-``decode64.pass`` took 52 to 119 seconds in three further runs and
-``decode64.info`` 44 to 56 seconds in three. At full size the bound ``T``
+In the last full run of ``make formal``, with two jobs beside two layout
+runs, ``decode.step`` took 12 seconds, ``decode.info`` 12, ``decode.pass`` 15,
+``decode.reach`` 39, ``decode64.step`` 14, ``decode64.info`` 17 and
+``decode64.pass`` 34. In earlier runs on the same busy machine
+``decode64.pass`` took 52 to 119 seconds and ``decode64.info`` 36 to 56. At full size the bound ``T``
 follows from the same step cycles by the same sum, taken by hand over trees of
 up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
 every pass of the simulations, and ``a_step_bound`` checks the cycles after
@@ -1051,10 +1051,9 @@ cycle in two minutes, which is why the check is split in two.
 ``rank.order`` fails when ties go to the higher position, when rank 7 carries
 the magnitude of rank 8, or when the entry at ``i_size`` is not replaced, and
 ``rank.hold`` fails when the magnitudes reload in every cycle without a
-compare. In a run of ``formal/run_formal.py --only '^rank'`` with two jobs on a
-shared machine, ``rank.order`` took 89 seconds, ``rank.hold`` 23 and
-``rank.reach`` 12, and the whole command 90 seconds. Other runs of
-``rank.order`` took 76 to 144 seconds.
+compare. In the last full run of ``make formal``, ``rank.order`` took 4
+seconds, ``rank.hold`` 2 and ``rank.reach`` 3. When stage 2 registered the
+pair compares rather than the ranks, ``rank.order`` took 76 to 144 seconds.
 
 The ranking has no concurrent assertion of its own in ``ht_sclrank``. In
 simulation ``tb_sclnode`` checks the penalties and decisions that follow from

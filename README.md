@@ -334,7 +334,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | mean depth at abort on noise at the SNR of the 36-candidate job with the default words, adaptive list / list 8 alone | under 40% at every level | levels 2 to 16: 4.2 to 22.5% / 4.1 to 11.9%; level 1: 56.2% / 47.5% (missed); mean 23.3% / 15.6% | `make bler` |
 | DCIs at the SNR of the 36-candidate job lost to the default words, adaptive list / list 8 alone | none | 0 / 0 of 10,000 | `make bler` |
 | lines / branches of `rtl/` covered, default build | at least 90% each | 91.8% / 95.9% (1,384 of 1,508 / 969 of 1,010), every cover point hit | `make coverage` |
-| formal checks | every check passes | 44 of 44 passed in the last full run (32 proofs, 8 covers, 1 bounded check, 3 structural), and the three `pass` checks added since pass when run alone (`formal/run_formal.py --only '^pass'`); the slowest record-order lemma, `order.lasts`, closed in 73 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 83 s of its 600 s limit | `make formal` |
+| formal checks | every check passes | 47 of 47 passed in the last full run (34 proofs, 9 covers, 1 bounded check, 3 structural), run with 2 jobs beside two layout runs; the slowest record-order lemma, `order.lasts`, closed in 29 s of its 240 s limit, and the pass bound at N = 64, `decode64.pass`, in 34 s of its 600 s limit | `make formal` |
 | mutants killed or proved equivalent | every row but at most two waivers | 47 rows: 37 killed (M27 by an eqy search), 8 proved equivalent by eqy, 2 waived (M03, M17) | `make mutants` |
 | cells, full design before placement | | 792,153 | `make synth` |
 | flip-flops / clock gates / flops behind the gates | | 83,934 / 308 / 72,913; every gate equal to its `FLOPS` value | `make synth` |
