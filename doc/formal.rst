@@ -583,10 +583,8 @@ assertion of their own in the RTL.
 The ``order`` proofs of the lemmas and of the records run on bitwuzla. In the
 last full run of ``make formal``, with 2 jobs beside two layout runs,
 ``order.lasts`` took 29 seconds, ``order.ends`` 23 and the other ``order``
-checks 1 to 18 seconds each, against the limit of 240 seconds. In an earlier
-run under the same load ``order.ends`` took 115 seconds and ``order.lasts`` 68,
-and the whole target took 7 minutes 11 seconds. Burst ends computed from the burst lengths
-rather than kept made ``order.lasts`` and ``order.marks`` run past 240
+checks 1 to 18 seconds each, against the limit of 240 seconds. Burst ends
+computed from the burst lengths rather than kept made ``order.lasts`` and ``order.marks`` run past 240
 seconds. A single induction over all lemmas,
 with the results of every candidate kept and compared in every FIFO slot, gave
 no result in 10 minutes with yices. The seven lemmas after ``order.ends``
@@ -956,8 +954,7 @@ ahead of the count.
 In the last full run of ``make formal``, with two jobs beside two layout
 runs, ``decode.step`` took 12 seconds, ``decode.info`` 12, ``decode.pass`` 15,
 ``decode.reach`` 39, ``decode64.step`` 14, ``decode64.info`` 17 and
-``decode64.pass`` 34. In earlier runs on the same busy machine
-``decode64.pass`` took 52 to 119 seconds and ``decode64.info`` 36 to 56. At full size the bound ``T``
+``decode64.pass`` 34. At full size the bound ``T``
 follows from the same step cycles by the same sum, taken by hand over trees of
 up to 512 leaves. ``a_pass_bound`` at the end of ``ht_sclcore`` checks it on
 every pass of the simulations, and ``a_step_bound`` checks the cycles after
@@ -1052,8 +1049,7 @@ cycle in two minutes, which is why the check is split in two.
 the magnitude of rank 8, or when the entry at ``i_size`` is not replaced, and
 ``rank.hold`` fails when the magnitudes reload in every cycle without a
 compare. In the last full run of ``make formal``, ``rank.order`` took 4
-seconds, ``rank.hold`` 2 and ``rank.reach`` 3. When stage 2 registered the
-pair compares rather than the ranks, ``rank.order`` took 76 to 144 seconds.
+seconds, ``rank.hold`` 2 and ``rank.reach`` 3.
 
 The ranking has no concurrent assertion of its own in ``ht_sclrank``. In
 simulation ``tb_sclnode`` checks the penalties and decisions that follow from
