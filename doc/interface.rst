@@ -69,6 +69,10 @@ and the statistics, and invalidates the decoder tables and the CCE cache. The
 first cycle with ``i_rst_n`` high is an ordinary cycle, in which ``AWREADY``,
 ``WREADY`` and ``ARREADY`` of the slave are high.
 
+``i_rst_n`` must be driven by a flop on ``i_clk`` and reach the block no later
+than 0.2 of the clock period (348 ps at 575 MHz) after the clock edge, because
+it gates the valid and ready outputs of both bus ports directly.
+
 Register map
 ------------
 

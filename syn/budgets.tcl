@@ -34,3 +34,9 @@ port_budget ht_crcsel o_upd_parent ht_sclnode i_fork_parent 0.2
 port_budget ht_sclcore u_line/i_mu ht_sclline i_mu 0.2
 port_budget ht_sclcore u_seq/i_n_log ht_sclseq i_n_log 0.2
 port_budget ht_sclcore u_path/u_pay/i_a ht_sclpay i_a 0.2
+
+# Inputs driven from outside the block, each given the delay that the receiver takes.
+# i_rst_n must come from a flop on i_clk, so it arrives like the flop outputs above. ht_bus
+# gates every ready and valid of its ports with it, and these leave at half the period, so it
+# takes the reset at that time. Every other unit keeps half the period, which is later.
+input_budget ht_bus i_rst_n 0.2

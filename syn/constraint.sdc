@@ -26,6 +26,9 @@ set budget_rows {}
 proc port_budget {driver driver_port receiver receiver_port share} {
   lappend ::budget_rows [list $driver $driver_port $receiver $receiver_port $share]
 }
+proc input_budget {receiver receiver_port share} {
+  lappend ::budget_rows [list {} {} $receiver $receiver_port $share]
+}
 proc budget_ports {name} {
   set ports [get_ports -quiet $name]
   if {[llength $ports] == 0} {

@@ -88,19 +88,27 @@ def port_name(bit):
 
 
 def read_budget_table(path):
-    # rows of port_budget: driver unit and port, receiver unit and port, driver's share
+    # rows of port_budget: driver unit and port, receiver unit and port, driver's share; rows of
+    # input_budget: receiver unit and port driven from outside the block, and its input delay
     if not path.is_file():
         raise ReportError(f"missing budget table {path}")
+    forms = {
+        "port_budget": ("port_budget", r"\w+", r"\w+(/\w+)*", r"\w+", r"\w+", r"\d*\.?\d+"),
+        "input_budget": ("input_budget", r"\w+", r"\w+", r"\d*\.?\d+"),
+    }
     rows = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words or words[0].startswith("#"):
             continue
-        patterns = ("port_budget", r"\w+", r"\w+(/\w+)*", r"\w+", r"\w+", r"\d*\.?\d+")
+        patterns = forms.get(words[0], ())
         if len(words) != len(patterns) or not all(
                 re.fullmatch(pattern, word) for pattern, word in zip(patterns, words)):
             raise ReportError(f"{path.name} line {number}: unparsed line '{line}'")
-        rows.append((*words[1:5], float(words[5])))
+        if words[0] == "port_budget":
+            rows.append((*words[1:5], float(words[5])))
+        else:
+            rows.append((None, None, words[1], words[2], float(words[3])))
     if not rows:
         raise ReportError(f"{path.name} holds no rows")
     return rows
@@ -182,13 +190,21 @@ def check_budgets(sdc, table, design=None):
     wanted = {"input": {}, "output": {}}
     for driver, driver_port, receiver, receiver_port, share in rows:
         wanted["input"][(receiver, receiver_port)] = share * period
-        if "/" not in driver_port:
+        if driver is not None and "/" not in driver_port:
             wanted["output"][(driver, driver_port)] = (1 - share) * period
 
     for driver, driver_port, receiver, receiver_port, share in rows:
-        name = f"{driver} {driver_port} to {receiver} {receiver_port}"
+        if driver is None:
+            name = f"outside the block to {receiver} {receiver_port}"
+        else:
+            name = f"{driver} {driver_port} to {receiver} {receiver_port}"
         if not 0 < share < 1:
             failures.append(f"budget row {name} gives the driver {share} of the period")
+            continue
+        if driver is None:
+            if receiver == sdc_design and not any(port_name(bit) == receiver_port
+                                                  for bit in delays["input"]):
+                failures.append(f"budget row {name}: {sdc_design} has no input {receiver_port}")
             continue
         # a block pin is timed whole in its parent, so the driver keeps the rest
         output = wanted["output"].get((driver, driver_port), (1 - share) * period)

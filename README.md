@@ -157,7 +157,10 @@ agree), and setup and hold slack are not negative at the slow (WC) and fast
 apart is timed in two parts, so the output delay of the driver and the input
 delay of the receiver must add up to the clock period. Every port gets half the
 period, except the connections listed in `syn/budgets.tcl`, whose driver is a
-flop directly at its port and keeps a share of 0.2 of the period. The check
+flop directly at its port and keeps a share of 0.2 of the period. The reset input of `ht_bus`, which gates every ready and valid of its ports,
+arrives at 0.2 of the period (an `input_budget` row of the table), because the
+interface manual asks for `i_rst_n` from a flop on the clock. Every other unit
+takes the reset at half the period, which is later. The check
 refuses a unit when a port's maximum delay in the final SDC of the flow
 (`6_final.sdc`) differs from what the defaults and the table give it, when a
 row of the table names a port that the unit lacks, or when the two budgets of a
