@@ -243,9 +243,9 @@ an input straight to an output is counted under both inputs and outputs.
 | `ht_sclline` | full | 3,893 | +716.2 ps | +245.2 ps | +592.3 ps | 0 |
 | `ht_sclnode` | full, flat | 60,619 | +773.0 ps | +374.5 ps | +736.8 ps | 0 |
 
-Only the `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq`, `ht_sclrank` and
-`ht_sclline` rows of the layout table below ran on the present RTL and
-constraints. The `ht_ratercv` row gives synthesis figures, and every other row
+Only the `ht_bus`, `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq`,
+`ht_sclrank` and `ht_sclline` rows of the layout table below ran on the present
+RTL and constraints. The `ht_ratercv` row gives synthesis figures, and every other row
 is the latest run of its unit, made with port budgets of 0.3 of the period
 outside each port, which the check refuses (see Known issues).
 
@@ -253,11 +253,12 @@ Cells and cell area are those of the final layout without tap and filler cells
 for a unit that was laid out, and those of `make synth TOP=<unit>` (with
 `PNR_SIZE=reduced` where the size says so) for the others. The utilization is
 that of the placed core. Each layout ran beside at most one other layout with
-2 to 5 threads, except `ht_crcsel`, which ran alone with 7.
+2 to 5 threads, except `ht_crcsel`, which ran alone with 7, and `ht_bus`, which
+ran beside no other layout with 8.
 
 | Unit | Size | Cells | Cell / macro area | Utilization | Setup WC / BC | Hold WC / BC | Router violations after each pass | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `ht_bus` | full | 28,886 | 4,211 / 351 µm² | 32% | +357.7 / +509.6 ps | +78.1 / +22.5 ps | 5,479, 478, 155, 11, 0 | passed | `make pnr` |
+| `ht_bus` | full | 29,088 | 4,242 / 351 µm² | 31.9% | +174.1 / +388.7 ps | +78.7 / +23.4 ps | 6,160, 473, 118, 0 | passed on the present constraints, with `i_rst_n` at 0.2 of the period from `syn/budgets.tcl`, in 20 minutes with 8 threads, at 12.7 GB | `make pnr` |
 | `ht_pmsort` | full | 12,522 | 1,610 µm² / none | 30.5% | +49.5 / +188.5 ps | +104.4 / +51.7 ps | 4,569, 1,037, 949, 29, 1, 1, 0 | passed on the present constraints, with its seven selection outputs at 0.2 of the period from `syn/budgets.tcl`, in 54 minutes with 3 threads beside a CI run | `make pnr PNR_TOP=ht_pmsort` |
 | `ht_ccecache` | full | 9,285 | 1,234 / 1,405 µm² | 31.2% | +110.5 / +503.3 ps | +103.4 / +29.8 ps | 1,756, 131, 24, 2, 2, 0 | passed on the present constraints, in 24 minutes with 4 threads | `make pnr PNR_TOP=ht_ccecache` |
 | `ht_search` | full | 39,649 | 5,725 / 1,405 µm² | 32.4% | +65.3 / +392.5 ps | +100.6 / +39.3 ps | 9,663, 1,308, 664, 15, 0 | passed on the present constraints, with `i_result` at 0.2 of the period from `syn/budgets.tcl`, in 2 hours 48 minutes with 4 threads beside two smaller layouts and test builds, at 15.4 GB | `make pnr PNR_TOP=ht_search` |
@@ -382,7 +383,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | Issue | Reason |
 |---|---|
 | Mean depth at abort on level-1 noise at the SNR of the 36-candidate job is 62.2% / 60.0% of the information bits (`abort_depth36_level1`, default / base build) and 56.2% / 47.5% in `make bler`, against under 40% at every level; the job's mean over its noise candidates (34.4% / 26.4%) and the noise-only job (`abort_depth`) meet it | a level-1 code (N 128, K 63 to 84 of E 108) has too few frozen leaves before its CRC bits; every line form of the line study that ends level-1 noise passes earlier loses level-1 DCIs at that SNR, so the level-1 defaults keep the DCIs and the noise passes run to their CRC aborts |
-| On the present RTL and constraints `make pnr` has passed `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq` (reduced), `ht_sclrank` and `ht_sclline` only; `ht_bus`, `ht_crcsel` and `ht_frozen` (small) passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, several of them also on RTL that has changed since (the `o_irq` flop and the `STATUS[4]` timing of the bus registers, the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a unit of 30,000 to 40,000 cells takes 1 to 2 1/4 hours here, with at most two at once within the machine's memory and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
+| On the present RTL and constraints `make pnr` has passed `ht_bus`, `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq` (reduced), `ht_sclrank` and `ht_sclline` only; `ht_crcsel` and `ht_frozen` (small) passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, and on RTL that has changed since (the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a layout takes 20 minutes to 2 1/4 hours here, with at most two at once within the machine's memory (a detailed router peaks at 10 to 16 GB) and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full | `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
 | `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
