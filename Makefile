@@ -216,7 +216,9 @@ $(GATES_TAP): $(GATES_DIR)/tap/Vht_tb vectors
 	mv $@.tmp $@
 
 # from X, control outputs must be known after reset and equal the rtl's; from a random state
-# of every flip-flop, every output must equal the rtl's
+# of every flip-flop, every output must equal the rtl's. A flop left unknown by an edge in reset
+# is set only where yosys proved that the edge gives it one value from every state, because
+# zero-delay gates can keep X where the logic does not.
 GATES_SIM = iverilog -g2012 -I dv/gates -s ht_gates_tb dv/gates/ht_gates_tb.sv \
 	dv/gates/fakeram7_256x32.v $(GATES_NETLIST) $(ASAP7_MODELS)
 
@@ -224,7 +226,9 @@ gates: $(GATES_TAP)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATES_NETLIST) || { echo "no netlist $(GATES_NETLIST), run make pnr"; exit 1; }
 	$(PYTHON) dv/gates/flop_init.py $(GATES_NETLIST) $(GATES_DIR)/flop_init.vh
-	$(GATES_SIM) -o $(GATES_DIR)/sim_x > $(GATES_DIR)/iverilog_x.log 2>&1 \
+	$(PYTHON) dv/gates/reset_proof.py $(GATES_NETLIST) $(GATES_DIR)/reset_proof.vh \
+	  --liberty $(ASAP7_WC_LIBS) --model dv/gates/fakeram7_256x32.v --jobs $(JOBS)
+	$(GATES_SIM) -DRESET_PROOF -I $(GATES_DIR) -o $(GATES_DIR)/sim_x > $(GATES_DIR)/iverilog_x.log 2>&1 \
 	  || { tail -30 $(GATES_DIR)/iverilog_x.log; exit 1; }
 	$(GATES_SIM) -DFLOP_INIT -I $(GATES_DIR) -o $(GATES_DIR)/sim_init > $(GATES_DIR)/iverilog_init.log 2>&1 \
 	  || { tail -30 $(GATES_DIR)/iverilog_init.log; exit 1; }

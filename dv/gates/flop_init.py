@@ -7,6 +7,14 @@ from pathlib import Path
 
 # instances of ASAP7 flip-flops in a flat netlist, as "DFFHQNx1_ASAP7_75t_R name ("
 INSTANCE = re.compile(r"^\s*(DFF\w+_ASAP7_75t_R)\s+(\\\S+\s|\w+)\s*\(", re.M)
+BACKSLASH = "\\"
+
+
+# escaped names end in a space
+def reference(scope, name):
+    if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name):
+        return f"{scope}.{name}"
+    return f"{scope}.\\{name.lstrip(BACKSLASH)} "
 
 
 def main():
@@ -27,13 +35,11 @@ def main():
     lines = [f"// written by dv/gates/flop_init.py from {args.netlist.name}, seed {args.seed}"]
     lines.append("initial begin")
     for name, value in zip(flops, values):
-        ref = f"{args.scope}.{name} " if name.startswith("\\") else f"{args.scope}.{name}"
-        lines.append(f"  force {ref}.D = 1'b{value};")
+        lines.append(f"  force {reference(args.scope, name)}.D = 1'b{value};")
     lines.append("  @(posedge clk);")
     lines.append("  #0.1;")
     for name in flops:
-        ref = f"{args.scope}.{name} " if name.startswith("\\") else f"{args.scope}.{name}"
-        lines.append(f"  release {ref}.D;")
+        lines.append(f"  release {reference(args.scope, name)}.D;")
     lines.append("end")
     args.out.write_text("\n".join(lines) + "\n")
     print(f"{len(flops)} flip-flops set at random, seed {args.seed}")

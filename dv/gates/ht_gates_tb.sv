@@ -150,7 +150,13 @@ module ht_gates_tb;
   integer sampled_reset;
   integer hdr_loaded;
   integer control_only;
+  integer unknown_flops;
+  string proof_note = "";
   reg [8*256-1:0] path;
+
+`ifdef RESET_PROOF
+  `include "reset_proof.vh"
+`endif
 
   task automatic mismatch(input [8*32-1:0] name);
     begin
@@ -344,15 +350,34 @@ module ht_gates_tb;
       if (fields != 76) begin
         if (!$feof(file) || fields > 0) $fatal(1, "trace line %0d has %0d fields", cycle, fields);
       end else begin
+`ifdef RESET_PROOF
+        if (i_rst_n && reset_cycles > 0 && !released) begin
+          count_unknown_flops(unknown_flops);
+          proof_note = $sformatf(
+              ", %0d flops resolved by proof (%0s), %0d flops unknown after reset",
+              reset_resolved_count,
+              reset_resolved_names.substr(
+                  1, reset_resolved_names.len() - 1
+              ),
+              unknown_flops
+          );
+        end
+`endif
         if (i_rst_n && reset_cycles > 0) released = 1;
         if (released && expect_job_start) hdr_loaded = 1;
         #0.6;
         check;
+`ifdef RESET_PROOF
+        if (!i_rst_n) hold_reset_flops;
+`endif
 
         @(posedge clk);
         #0.1;
         cycle = cycle + 1;
         sampled_reset = !i_rst_n;
+`ifdef RESET_PROOF
+        if (sampled_reset) release_reset_flops;
+`endif
         if (!i_rst_n) reset_cycles = reset_cycles + 1;
       end
     end
@@ -360,13 +385,16 @@ module ht_gates_tb;
     if (reset_cycles == 0) $display("GATES FAIL no reset in %0d cycles", cycle);
     else if (errors || unknown)
       $display(
-          "GATES FAIL %0d cycles, %0d mismatches, %0d unknown control outputs",
+          "GATES FAIL %0d cycles, %0d mismatches, %0d unknown control outputs%0s",
           cycle,
           errors,
-          unknown
+          unknown,
+          proof_note
       );
     else if (control_only)
-      $display("GATES PASS control outputs, %0d cycles, %0d in reset", cycle, reset_cycles);
+      $display(
+          "GATES PASS control outputs, %0d cycles, %0d in reset%0s", cycle, reset_cycles, proof_note
+      );
     else $display("GATES PASS every output, %0d cycles, %0d in reset", cycle, reset_cycles);
     $finish;
   end

@@ -123,13 +123,22 @@ test until the testbench's cycle watchdog ends it.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, with the eqy proofs of the equivalent ones and the eqy search that shows M27 different |
 | `make synth` | synthesis and timing before placement of the full design on ASAP7 at 575 MHz, outside CI |
 | `make pnr` | layout of one unit (`PNR_TOP`, default `ht_bus`; `PNR_SIZE=reduced` or `small` for the reduced package sizes) through the stock flow at both corners, and a check of its reports, outside CI; `make pnr-table` prints one row for every unit whose layout has started |
-| `make gates` | the `ht_bus` ports of one top-level test replayed in Icarus on the netlist of `make synth TOP=ht_bus`, which `make pnr` synthesizes the same way, from X and from a random flop state, outside CI |
+| `make gates` | the `ht_bus` ports of one top-level test replayed in Icarus on the netlist of `make synth TOP=ht_bus`, which `make pnr` synthesizes the same way, from X and from a random flop state, outside CI. Before the run from X, Yosys proves on the netlist with the Liberty cell functions which flops take one value after a clock edge in reset from every state, and only those are set to that value where the simulation leaves them unknown |
 | `make gates-top` | the top-level tests of `GATES_TOP_TESTS` (default `smoke`) on the full netlist of `make synth` in Verilator from a random state, records checked by the reference model, and a reset from X followed by a read of `ID` on the same netlist in Icarus, outside CI |
 | `make xcheck` | the `ht_top` ports of each run of `XCHECK_RUNS` (default `both_errors` and `smoke` on both builds) recorded in Verilator and replayed in Icarus on a generic Yosys netlist of its build from X, with every valid, ready, `o_irq` and clock-gate enable known after reset and every output equal to the RTL where it is checked, and a pass or fail line per run |
 | `make power` | OpenSTA `report_power` of the full netlist of `make synth` with the activity of `target36` from an RTL simulation, outside CI |
 | `make gate-use` | the clock edges that every clock gate lets through over one top-level test (`GATE_USE_TEST`, default `target36`), and those in which one of its flops takes a new value, outside CI |
 | `make bler` | block error rate, neighbour-RNTI false detection, noise detection and abort depth of the bit-exact reference model against a NumPy floating-point CA-SCL decoder at list size 8, QPSK over AWGN, about 10 minutes on 3 cores, outside CI |
 | `make crosscheck` | code construction compared with sionna-no-rt, outside CI |
+
+A zero-delay gate simulation can keep X where the logic does not, for example
+where a flop feeds both sides of a gate pair that reset forces to 0. The run of
+`make gates` from X therefore sets a flop that is still unknown after an edge in
+reset, but only if `dv/gates/reset_proof.py` has proven with Yosys `sat` that
+this edge gives it one value from every state and every input. Every other flop
+stays X, so a register without reset still makes the check fail. The pass line
+names the flops that were set this way and counts the flops still unknown after
+reset.
 
 `make gates-top` runs its tests in Verilator, because Icarus 13 does not compile
 the top-level testbench and the reference model (unpacked structs, `inside` and
@@ -347,7 +356,7 @@ build (`default.*`) and on the build without cache and adaptive list
 | full netlist of `make synth`, `smoke` in Verilator from a random state, every record checked by the reference model | passes | passes (12.9 s of simulation) | `make gates-top` |
 | full netlist of `make synth`, reset from X in Icarus | every valid, ready and `o_irq` known and low in reset and known for 64 cycles after it, `ID` read in the first cycle | met (98.3 s of simulation) | `make gates-top` |
 | generic Yosys netlist of each build replayed in Icarus from X: `smoke` (N 128, 256 and 512; 2,848 / 2,680 cycles) and `both_errors` (a read error, record writes answered with an error, job errors, metric-line and CRC aborts, reruns at list 8 and a second job; 7,790 / 9,916 cycles), default / base build | every valid, ready, `o_irq` and clock-gate enable known after reset, every output equal to the RTL where it is checked | met in all four runs | `make xcheck` |
-| `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles, 10 in reset), on the netlist of `make synth TOP=ht_bus` (28,506 cells, 5,374 flops, worst slack +470.6 ps, +866.8 ps register to register), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from a random state of every flop (20 s of simulation); not met from X, where 49,386 samples of control outputs are unknown from cycle 726 on (21 s of simulation, see the known issues) | `make gates` |
+| `ht_bus` netlist replay of `target36` in Icarus (9,319 cycles, 10 in reset), on the netlist of `make synth TOP=ht_bus` (28,506 cells, 5,374 flops, worst slack +470.6 ps, +866.8 ps register to register), which `make pnr` synthesizes the same way | control outputs known after reset from X, every output equal to the RTL from a random state | met from a random state of every flop and from X. The proof finds 717 of the 5,374 flops fixed by one edge in reset, and the run from X sets one of them (`u_wrm.pos_r[4]`), which the simulation left unknown at the first reset edge. 4,358 flops without a reset value stay unknown after reset (4 minutes for the whole target with `JOBS=2`) | `make gates` |
 | power of the full design before placement over the 36-candidate job (8,857 cycles), slow / fast corner | reported, not targeted | 20.20 / 27.69 mW | `make power` |
 | energy of that job, slow / fast corner | reported, not targeted | 311.0 / 426.5 nJ | `make power` |
 
@@ -396,4 +405,3 @@ there too and reported by `make formal` without failing it; none is listed now.
 | A one-cycle reset is tested while the candidate, record, load, recovery and table-build streams of the search unit are held (`reset_one_cycle_streams`, default build; the base build without the load stream), never while its pass stream is held | no port stimulus tried holds the pass stream, which `ht_sclcore` takes in every idle cycle, or the load stream of the base build, whose fetch port takes up to eight requests while the sequencer keeps two open; the test fails if such a pair is held and not reset, and most rounds reset within 45 cycles of the doorbell, only the record stream late in a job |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
 | `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
-| `make gates` fails from X on the present `ht_bus` netlist. `o_axi_wvalid` is unknown from cycle 726 of `target36`, where the RTL asserts it for the first record beat, `o_axi_awvalid` from cycle 729 and `o_rec_ready` from cycle 730, with 49,386 unknown samples and no mismatch in all. The run from a random state of every flop matches the RTL on every output | `pos_r[4]` of `ht_bus_wrm` stays X through reset in the run from X. Synthesis built its next state as NOR2(AOI21(..., `pos_r[4]`), OA211(..., `pos_r[4]`, ...)), which is 0 in reset for either value of `pos_r[4]` but X in a zero-delay simulation. The ring limits of the write master go unknown after reset, and the length of the first burst with them. The earlier netlist of 28,383 cells passed, and neither the RTL nor the testbench has been changed for this |
