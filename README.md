@@ -406,4 +406,4 @@ there too and reported by `make formal` without failing it; none is listed now.
 | The port-budget check of `make pnr` reads the final SDC of the unit, so it sees only ports that carry a delay there, and it cannot confirm that a row of `syn/budgets.tcl` naming a block pin of a parent (such as `u_line/i_mu`) names a pin that exists | `syn/constraint.sdc` puts a delay on every input and output, and a row that names a port the unit lacks stops the SDC with an error |
 | `ring_rd_race` fails a refused `RING_RD` write only when the record landed more than one cycle before the write was presented, so it does not check the exact cycle of the rule at the ports in `doc/interface.rst` | the test was written before that rule was stated at the ports and has not been tightened |
 | `make xcheck` replays `smoke` and `both_errors` on both builds, and in them some registers that are loaded before use still hold X while unused: role entries of `ht_frozen` past K and the registers they reach in `ht_sclseq`, `ht_pmsort` and `ht_crcsel`, the frozen-bit and node-class registers of a bank not yet built, the job-table stages of `ht_search_order` in bubbles, the key registers of `ht_search_ret` and old bank rows in `ht_ratercv` | no output or clock-gate enable goes unknown in those runs or in 12 other tests of the default build replayed by hand (`levels`, `ratematch`, `target36`, `bus_error`, `overlap`, `reset_mid_job`, `jobs2`, `llr_min`, `reset_first_access`, `rand_init`, `write_error`, `cached_bus_error`); X on read data makes the AXI valids and many clock-gate enables unknown, as the LLRs decide when a pass ends, so a memory that returns X is not covered |
-| The run of `make gates` from X checks control outputs only, so a flop whose reset is missing fails it only when its X reaches a valid, ready or `o_irq` within `target36`. With the reset gate of `u_wrm.lap_r` tied off in a copy of the netlist, the proof dropped that flop and the run left it unknown, but `make gates` still passed; with the same fault on `u_wrm.awvalid_r` it failed | `lap_r` reaches the outputs only when the record ring wraps, which `target36` does not do; the proof's list of flops fixed in reset (`build/gates/reset_proof/values.txt`) has not been compared with the registers that the RTL resets |
+| The run of `make gates` from X checks control outputs only, so a flop whose reset is missing fails it only when its X reaches a valid, ready or `o_irq` within `target36`. With the reset gate of `u_wrm.lap_r` tied off in a copy of the netlist, the proof dropped that flop and the run left it unknown, but `make gates` still passed; with the same fault on `u_wrm.awvalid_r` it failed | in `target36` the X of `lap_r` reaches no control output; the proof's list of flops fixed in reset (`build/gates/reset_proof/values.txt`) has not been compared with the registers that the RTL resets |
