@@ -275,7 +275,7 @@ ran beside no other layout with 8.
 | `ht_crcsel` | full | 37,260 | 4,561 µm² / none | 30% | +182.3 / +814.1 ps | +101.8 / +50.1 ps | 16,088, 3,332, 2,817, 76, 3, 3, 0 | passed, on the RTL before its batch stages were gated (39,045 cells at synthesis on the present RTL) | `make pnr PNR_TOP=ht_crcsel` |
 | `ht_frozen` | small (PE 8, NMAX 128) | 26,302 (47,950 at full size on the present RTL) | 3,759 µm² / none | 32% | +286.0 / +456.3 ps | +98.5 / +49.2 ps | 7,354, 1,080, 735, 18, 1, 1, 0 | passed, on the RTL before the reset of its control state and the move of its node classifier into `ht_frozen_class` | `make pnr PNR_TOP=ht_frozen PNR_SIZE=small` |
 | `ht_ratercv` | small (PE 8, NMAX 128) | 38,217 before placement (60,708 reduced before the finer clock gates) | 4,386 µm² / none before placement | | | | | not run | `make pnr PNR_TOP=ht_ratercv PNR_SIZE=small` |
-| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | | | 7,195 after the first pass | pin placement passed on the grown die; the first full run on it was stopped in detailed routing before it ended | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
+| `ht_scllane` (8 in the core) | reduced (PE 16, NMAX 256) | 21,284 before placement (60,362 at full size) | 2,696 µm² / none before placement | 11.1% (158 µm die for 5,399 port bits) | −429.4 ps WC after clock tree synthesis, 141 failing endpoints (worst `o_leaf[1]`) | | | on the present constraints the run passed floorplan, placement and clock tree synthesis and was stopped in timing repair after global routing, before detailed routing, so it is no finished run | `make pnr PNR_TOP=ht_scllane PNR_SIZE=reduced` |
 | `ht_sclpay` | full (no PE or NMAX) | 31,156 before placement | | | | | 26,935 at 80% of the first pass | the first run as a block (M2 to M5) was stopped by the kernel for lack of memory in detailed routing at 12.0 GB, while other builds shared the machine, so it is no finished run | `make pnr PNR_TOP=ht_sclpay` |
 | `ht_sclrank` (8 in `ht_sclnode` and `ht_sclcore`) | full (no PE or NMAX) | 5,012 | 610 µm² / none | 30.6% | +250.0 / +566.7 ps | +110.2 / +54.0 ps | 2,068, 418, 334, 5, 0 | passed on the present constraints as a block (M2 to M5), worst `o_mag[5]` leaving the block 619.5 ps after the clock, in 1 hour 16 minutes with 2 threads beside another layout and test builds, at 2.7 GB | `make pnr PNR_TOP=ht_sclrank` |
 | `ht_sclseq` | reduced (PE 16, NMAX 256) | 4,252 | 522 µm² / none | 31.1% | +51.0 / +332.0 ps | +102.8 / +49.8 ps | 1,169, 127, 79, 3, 3, 0 | passed on the present constraints as a block (M2 to M5), with `i_n_log` at 0.2 of the period from `syn/budgets.tcl`, in 22 minutes with 3 threads beside the `ht_sclrank` run | `make pnr PNR_TOP=ht_sclseq PNR_SIZE=reduced` |
@@ -396,7 +396,7 @@ there too and reported by `make formal` without failing it; none is listed now.
 | On the present RTL and constraints `make pnr` has passed `ht_bus`, `ht_pmsort`, `ht_ccecache`, `ht_search`, `ht_sclseq` (reduced), `ht_sclrank` and `ht_sclline` only; `ht_crcsel` and `ht_frozen` (small) passed with the earlier budgets of 0.3 of the period outside each port, which the check now refuses, and on RTL that has changed since (the clock gates of the `ht_crcsel` batch stages, the reset of control state), and the requirements ask for every unit in a release | every unit's constraints changed with the budgets, and a layout takes 20 minutes to 2 1/4 hours here, with at most two at once within the machine's memory (a detailed router peaks at 10 to 16 GB) and none beside a full synthesis or `make gates-top`; `ht_ratercv` has not been run, `ht_sclpay` and `ht_scllane` have the issues below, and the parents `ht_sclnode` and `ht_sclcore` have not been laid out in full |
 | `ht_sclnode` and `ht_sclcore` have not been laid out in full | `ht_sclcore` has run through floorplan on abstracts of its blocks from `2_floorplan`, on the RTL before the finer clock gates and not with the block-sized die, and every block must first pass `make pnr` with the block settings (routing on M2 to M5), which `ht_sclpay` and `ht_scllane` have not |
 | The first `ht_sclpay` run as a block (routing on M2 to M5) had 26,935 violations at 80% of the first detailed-routing pass and had grown to 12.0 GB when the kernel stopped it for lack of memory | other builds shared the machine, so the run did not finish and counts as no attempt; a run alone, or a block with more routing layers under a higher parent grid, has not been tried |
-| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows |
+| `ht_scllane` is under 40,000 cells only at the reduced size (21,284; 60,362 at full size), and its 5,399 port bits need a die of 158 µm (11.1% utilization) from `syn/pnr/pin_die.tcl`, where 30% utilization gives 97 µm with 3,972 pin places; on that die pin placement passes, and the first full run, with the flow before the block settings, reached detailed routing (7,195 violations after the first pass) and was stopped before it ended | each lane selects its own operands from every lane's copy and its parent's partial sums, so its ports carry every copy's rows; on the present constraints, after clock tree synthesis, its register-to-output paths miss setup by up to 429.4 ps at WC on 141 endpoints, because the clock reaches its ungated flops about 366 ps after `i_clk`: the flow's clock tree puts eight delay buffers (about 256 ps) ahead of the tree of those flops to balance it with the deeper trees behind the clock gates, and the output budget of half the period does not allow for that latency. The same buffers appear in the `ht_bus` layout, which passed. Neither a latency-aware output budget nor a clock tree without that balancing has been tried |
 | `ht_ratercv` has not been laid out, and at the small size (PE 8, NMAX 128) it has 38,217 cells before placement (`make synth TOP=ht_ratercv PNR_SIZE=small`), 1,783 below the 40,000 up to which a unit is laid out | at NMAX 256 every bank entry compares the runs of both N 256 and N 128 (60,708 cells), and NMAX 128 is the smallest size; buffering and hold repair in layout may take it past 40,000 |
 | The duplicate check of `ht_search_ret` reads the reorder store once for every earlier found record of the job whose RNTI index, A, CCE overlap and 24-bit payload signature match, lowest first, until a payload matches in full, so it is a loop that searches a RAM | it takes one read unless two different payloads share a signature (`dup_signature`), and at most 47 reads or 193 cycles a record, inside the retirement bound; an exact check in a fixed number of cycles needs every found payload in flops, about 3,500 more flops and 20,000 more cells in `ht_search`, and any shorter signature lets different payloads collide |
 | The input paths of the SC core from `i_upd_parent` kept little margin at synthesis with the earlier port budgets of 0.3 of the period: +38 ps at the reduced size and +20 ps at the small size in the flattened core | the flattened core has not been synthesized with the present constraints, where `i_upd_parent` arrives at 0.2 of the period; a fork register in `ht_sclpath` took the partial sums and payload off this path, and the rest still runs through a chain of about 16 buffers into the fork penalty of `ht_sclnode`, the step copy select and the pointer table; selecting a penalty computed ahead of the answer has not been tried |
