@@ -103,13 +103,10 @@ synthesis and layout. `.ci/run` installs the Python packages and runs the CI
 targets. It compiles every simulation build first (`make builds`), with lint,
 elab and formal running beside the builds, and then runs test, coverage,
 mutants and the X check side by side. Each stage writes its log to `build/ci`, and the logs are
-printed at the end. The last full run on a clean clone with an empty `HOME`,
-on the machine's 8 cores beside a full synthesis, passed every stage in 1,370
-seconds: 88 pytest cases, 209 simulation tests and the 2 listed known issues,
-44 formal checks, the coverage targets, every mutant row and the four X-check
-runs. It ran before the `pass` checks of `make formal`, their assertion at the
-end of `ht_top` and the base-build load round of `reset_one_cycle_streams` were
-added. The longest stage is the mutants, six of which hang their
+printed at the end. The last full run on a clean clone with an empty `HOME`, on the machine's 8
+cores beside a layout, passed every stage in 1,261 seconds: 88 pytest cases,
+209 simulation tests and the 2 listed known issues, 47 formal checks, the
+coverage targets, every mutant row and the four X-check runs. The longest stage is the mutants, six of which hang their
 test until the testbench's cycle watchdog ends it.
 
 | Target | What it does |
